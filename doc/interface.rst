@@ -1,0 +1,367 @@
+Quakertown-DDRC interface specification
+=======================================
+
+The controller drives one DDR5 RDIMM subchannel of 40 data-bus bits (32 data, 8 check) built from ten x4 devices
+per rank, with two ranks of 32 banks each (8 bank groups of 4 banks). The core clock ``clk`` runs at exactly one
+eighth of the DRAM command clock, so one core cycle holds eight DRAM clocks, called slots 0 to 7, and one BL16
+burst. Every port except the APB port is synchronous to ``clk``. The APB port is synchronous to ``pclk``, which is
+asynchronous to ``clk``.
+
+This note states what is seen at the ports and registers. Where two requests can meet on one line, bank or
+resource, it states the outcome, or states that the order is free. Timing figures are in DRAM clocks unless a
+cycle count is named. A cycle is a ``clk`` cycle.
+
+Ports
+-----
+
+Clocks and resets
+~~~~~~~~~~~~~~~~~
+
+========== ===== ===== ==============================================================
+port       dir   width meaning
+========== ===== ===== ==============================================================
+clk        in    1     core clock, 1:8 to the DRAM command clock
+rst_ni     in    1     core reset, active low, asynchronous assert
+pclk       in    1     APB clock
+prst_ni    in    1     APB reset, active low, asynchronous assert
+========== ===== ===== ==============================================================
+
+AXI4 slave
+~~~~~~~~~~
+
+Signal names are ``s_axi_`` followed by the AXI name. Only the signals below exist. AxLOCK, AxCACHE, AxPROT, AxQOS
+and AxREGION are not present, and the controller behaves as if they were zero.
+
+=============================================== ===== ===================================================
+port                                            width meaning
+=============================================== ===== ===================================================
+awid, arid, bid, rid                            8     transaction ID
+awaddr, araddr                                  40    byte address
+awlen, arlen                                    8     beats minus one, must be 0
+awsize, arsize                                  3     must be 6 (64 bytes)
+awburst, arburst                                2     INCR or FIXED
+awuser, aruser                                  4     partition ID
+wdata, rdata                                    512   one 64-byte line
+wstrb                                           64    byte enables
+wlast, rlast                                    1     last beat
+bresp, rresp                                    2     OKAY, SLVERR or DECERR
+valid and ready of each channel                 1
+=============================================== ===== ===================================================
+
+Partition ready outputs
+~~~~~~~~~~~~~~~~~~~~~~~
+
+=============== ===== ==========================================================================
+port            width meaning
+=============== ===== ==========================================================================
+rd_part_ready   16    bit p set: the next AR of partition p will be accepted
+wr_part_ready   16    bit p set: the next AW and W of partition p will be accepted
+=============== ===== ==========================================================================
+
+Both vectors come from flops. A set bit is a promise. If bit p is set in cycle n and the master presents a request
+of partition p in cycle n, the request is accepted in cycle n. The promise covers exactly one request per channel
+per cycle. A cleared bit does not stop the channel from accepting a request, but a request of a partition whose
+bit is clear may wait at the head of its channel and block the requests behind it. The mesh is expected to present
+only requests whose bit is set.
+
+APB4 slave
+~~~~~~~~~~
+
+Signal names are ``s_apb_`` followed by the APB name: ``psel``, ``penable``, ``pwrite``, ``paddr`` (12 bits),
+``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3, ignored), ``prdata`` (32), ``pready`` and ``pslverr``. Every access
+takes several ``pclk`` cycles, because it crosses to the core domain and back.
+
+PHY slot interface
+~~~~~~~~~~~~~~~~~~
+
+================= ===== ====================================================================
+port              width meaning
+================= ===== ====================================================================
+phy_ready         1     input; commands may go out in cycle n only if it was high in cycle n-1
+phy_cmd_valid     4     one bit per lane
+phy_cmd_slot      12    3 bits per lane, the DRAM clock of the command within the cycle
+phy_cmd_code      16    4 bits per lane, command code
+phy_cmd_rank      4     1 bit per lane
+phy_cmd_bg        12    3 bits per lane, bank group
+phy_cmd_ba        8     2 bits per lane, bank within the group
+phy_cmd_row       64    16 bits per lane
+phy_cmd_col       44    11 bits per lane, DRAM column address, low 4 bits zero
+phy_cmd_ap        4     1 bit per lane, auto-precharge on RD or WR
+phy_wrdata_valid  1     a write burst is launched in this cycle
+phy_wrdata_slot   3     DRAM clock within the cycle at which the burst starts
+phy_wrdata        640   16 beats of 40 bits
+phy_rddata_valid  1     input; a read burst arrives in this cycle
+phy_rddata        640   input; 16 beats of 40 bits
+irq               1     level interrupt, high while any enabled interrupt status bit is set
+================= ===== ====================================================================
+
+Field k of a lane vector is bits ``[k*W +: W]`` for a field of width W. Lane 0 carries column commands, lanes 1 and
+2 carry ACT and PRE, and lane 3 carries PREab, PREsb, REF and RFM. Every output comes from a flop.
+
+Command codes:
+
+===== ======= ===============================================
+code  name    meaning
+===== ======= ===============================================
+0     NOP     no command (valid is low)
+1     ACT     activate row of rank, bank group, bank
+2     RD      read a burst, auto-precharge when ap is set
+3     WR      write a burst, auto-precharge when ap is set
+4     PRE     precharge one bank
+5     PREab   precharge every bank of the rank
+6     PREsb   precharge bank ba in every bank group of the rank
+7     REFab   all-bank refresh of the rank
+8     REFsb   refresh bank ba in every bank group of the rank
+9     RFMab   all-bank refresh management
+10    RFMsb   same-bank refresh management
+===== ======= ===============================================
+
+Command and data timing
+-----------------------
+
+A command with slot s shown in cycle n is at DRAM clock 8n + s. ACT, RD and WR occupy two clocks, 8n + s and
+8n + s + 1, so a command at slot 7 also occupies slot 0 of cycle n + 1. PRE, PREab, PREsb, REF and RFM occupy one
+clock. No two commands ever occupy the same clock.
+
+The burst of a WR at clock c starts at clock c + CWL. Its data is presented with ``phy_wrdata_valid`` in the cycle
+holding that clock, cycle n + floor((s + CWL) / 8), with ``phy_wrdata_slot`` = (s + CWL) mod 8.
+
+The burst of an RD at clock c starts on the DRAM pins at c + CL. The PHY returns it with ``phy_rddata_valid`` in
+cycle n + floor((s + CL) / 8) + PHY_RD_LAT exactly, and bursts return in RD order. A burst that arrives in a cycle
+where none is due, or a due cycle that passes without one, is a fatal PHY error.
+
+Burst layout and code
+~~~~~~~~~~~~~~~~~~~~~
+
+Beat b (0 to 15) is bits ``[40b+39:40b]`` of a burst. Within a beat, device d (0 to 7) drives bits
+``[4d+3:4d]`` (DQ), device 8 drives ``[35:32]`` and device 9 drives ``[39:36]`` (CB). Line byte j (bits
+``[8j+7:8j]`` of ``wdata`` and ``rdata``) is written as j = 8k + d, the data symbol of device d in codeword k. Its low
+nibble is carried in beat 2k and its high nibble in beat 2k + 1. A line is therefore eight codewords, and each
+codeword takes exactly one symbol from each device.
+
+Each codeword is RS(10,8) over GF(2^8) with primitive polynomial x^8 + x^4 + x^3 + x^2 + 1 and alpha = 0x02. The
+code is systematic with roots alpha^1 and alpha^2. Written as c(x) = sum of c_i x^i, the symbol of data device d is
+c_(9-d), device 8 holds c_1 and device 9 holds c_0. This is the code that ``galois.ReedSolomon(10, 8)`` builds, with
+the message [device 0, ..., device 7] and the codeword [device 0, ..., device 9].
+
+We decode with S1 = c(alpha) and S2 = c(alpha^2). A codeword with both syndromes zero is clean. Position p matches
+when S1 is nonzero and S2 = S1 alpha^p. The error is then in device 9 - p with value S1 alpha^-p. A line is
+uncorrectable when any codeword has a nonzero syndrome that matches no position, or when two codewords correct
+different devices. A line is corrected when at least one codeword was corrected and the line is not uncorrectable.
+Any single-device error, whatever its pattern, is therefore corrected and reported with that device.
+
+A poisoned line is written with every codeword's device 8 symbol XORed with 0x01 and its device 9 symbol XORed
+with 0x02. Its syndromes are S1 = 0 and S2 nonzero in every codeword, so it always reads as uncorrectable.
+
+Address map
+-----------
+
+A request addresses one 64-byte line. The line address la is ``axaddr[34:6]``. With R = ADDR_MAP.ROW_BITS (10 to
+16) and T = ADDR_MAP.TWO_RANKS, the raw fields are:
+
+================ =========================================
+field            bits of la
+================ =========================================
+bank group       la[2:0]
+column           la[9:3]
+bank             la[11:10]
+row              la[11+R:12], upper row bits zero
+rank             la[12+R] when T is 1, else 0
+================ =========================================
+
+Each bank-group bit, bank bit and the rank bit is then XORed with the parity of the row ANDed with its hash mask
+(HASH registers). The rank hash applies only when T is 1. The map is one to one. The capacity is 2^(12 + R + T)
+lines, and an address at or past it, or with any of ``axaddr[39:35]`` set, is out of range. The DRAM column address
+on ``phy_cmd_col`` is the column field shifted left by 4.
+
+Transactions
+------------
+
+Reads
+~~~~~
+
+An AR is accepted only when its partition's bit of ``rd_part_ready`` would allow it and a return-buffer entry is
+free. A read returns one R beat with RLAST set. Reads with the same ID return in AR order. Reads with different IDs
+may return in any order.
+
+Writes
+~~~~~~
+
+AW and W are accepted together, in the same cycle. AWREADY and WREADY are both low until AW and W are both valid.
+A write whose WSTRB is all ones replaces the line. A write with any other nonzero WSTRB replaces only the enabled
+bytes. A write with an all-zero WSTRB has no memory effect and completes with OKAY. Writes are posted. The B
+response of a write is sent once the write is visible to every later read. B responses are sent in acceptance
+order, whatever their IDs.
+
+Outcome where requests meet on one line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A read returns the line as it stands after every write whose B handshake happened before the read's AR
+  handshake.
+- For each write accepted after the read's AR handshake, the read returns the line either with or without that
+  write, never with part of it. The choice is free for each such write.
+- Two reads with the same ID to one line never see the line go back in time: the later read returns no write that
+  the earlier one returned without, and nothing older than the earlier one returned.
+- Writes to one line take effect in acceptance order. Partial writes merge byte by byte.
+- Every accepted write reaches the DRAM or is overwritten in full by a later write to the same line. No write is
+  lost and none is applied twice.
+
+Errors
+~~~~~~
+
+=============================================== =========================================================
+case                                            outcome
+=============================================== =========================================================
+AxLEN not 0, AxSIZE not 6, AxBURST WRAP,        SLVERR. A write takes AxLEN + 1 W beats and gives one B.
+address not 64-byte aligned                     A read gives AxLEN + 1 R beats, RLAST on the last. No
+                                                memory access.
+address out of range                            DECERR with the same beat counts. No memory access.
+uncorrectable host read                         SLVERR, with the data as read
+uncorrectable read-modify-write fill            the line is written poisoned, and later reads of it give
+                                                SLVERR until a write covers every byte of the line.
+                                                INT_STATUS.POISONED_FILL is set.
+fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
+                                                reset. No further command is issued. Every R beat from then
+                                                on carries SLVERR, and reads in flight complete.
+APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
+write, timing or address-map write while
+CTRL.ENABLE is set, CL or CWL out of range
+APB access while the core is in reset           PSLVERR
+=============================================== =========================================================
+
+An uncorrectable read is counted and raises INT_STATUS.UE. A corrected read raises nothing yet. The error log
+registers are not built.
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned offsets. Reserved bits read as zero and ignore writes. Unlisted offsets
+give PSLVERR. The C header ``sw/qdc_regs.h`` gives the same offsets and fields.
+
+========== ================= ====== ===============================================================
+offset     name              access fields
+========== ================= ====== ===============================================================
+0x000      CTRL              RW     [0] ENABLE, [1] AUTO_PRECHARGE, [2] REF_SAME_BANK, [3] RFM_ALL_BANK
+0x004      STATUS            RO     [0] INIT_DONE, [1] PHY_FATAL, [2] COMMIT_REFUSED, [3] COMMIT_PENDING
+0x008      VERSION           RO     0x00010000
+0x00C      INT_STATUS        W1C    [0] UE, [1] CE_THRESHOLD, [2] POISONED_FILL, [3] PHY_FATAL
+0x010      INT_ENABLE        RW     same bits as INT_STATUS
+0x020      TIM_ACT           RW*    [7:0] tRCD, [15:8] tRP, [23:16] tRAS, [31:24] tRC
+0x024      TIM_CAS           RW*    [7:0] CL, [15:8] CWL, [23:16] tWR, [31:24] tRTP
+0x028      TIM_CCD           RW*    [7:0] tCCD_S, [15:8] tCCD_L, [23:16] tRRD_S, [31:24] tRRD_L
+0x02C      TIM_TURN          RW*    [7:0] tFAW, [15:8] tWTR_S, [23:16] tWTR_L, [31:24] tRTW
+0x030      TIM_MISC          RW*    [7:0] tRTRS, [15:8] tPPD, [19:16] PHY_RD_LAT (cycles)
+0x034      TIM_RFC           RW*    [11:0] tRFC, [27:16] tRFCsb
+0x038      TIM_REFI          RW*    [15:0] tREFI
+0x040      ADDR_MAP          RW*    [4:0] ROW_BITS, [8] TWO_RANKS
+0x044      HASH_BG01         RW*    [15:0] bank-group bit 0 mask, [31:16] bank-group bit 1 mask
+0x048      HASH_BG2_BA0      RW*    [15:0] bank-group bit 2 mask, [31:16] bank bit 0 mask
+0x04C      HASH_BA1_RANK     RW*    [15:0] bank bit 1 mask, [31:16] rank mask
+0x050      SCHED_WM          RW     [6:0] WM_HIGH, [14:8] WM_LOW, [22:16] MIN_WR_BATCH
+0x054      SCHED_PAGE        RW     [5:0] HIT_CAP, [15:8] IDLE_TIMEOUT (cycles)
+0x060      REF_CFG           RW     [2:0] POSTPONE_MAX, [6:4] PULLIN_MAX
+0x064      RH_CFG            RW     [15:0] RH_THRESHOLD
+0x070      ACCT_WINDOW       RW     [19:0] WINDOW_LEN (cycles)
+0x074      ACCT_ACT_WINDOW   RW     [19:0] ACT window (cycles)
+0x078      ACCT_COST         RW     [7:0] ACT_COST, [15:8] PRE_COST
+0x07C      PART_COMMIT       RW     [0] COMMIT, reads 1 while a commit is pending
+0x080+4p   PART_CFG[p]       RW     [3:0] WEIGHT, [10:4] FLOOR_PCT, [17:11] CEIL_PCT, [23:18] RESERVE,
+                                    [31:24] ACT_LIMIT
+========== ================= ====== ===============================================================
+
+RW* registers take writes only while CTRL.ENABLE is low. CL must lie in 32 to 80 and CWL in 32 to 72.
+
+Reset values are the DDR5-5200 timing of a 16 Gb x4 device (CL 42, CWL 40, tRCD 42, tRP 42, tRAS 84, tRC 126,
+tWR 78, tRTP 20, tCCD_S 8, tCCD_L 13, tRRD_S 8, tRRD_L 13, tFAW 32, tWTR_S 7, tWTR_L 26, tRFC 767, tRFCsb 338,
+tREFI 10140) with tRTW 14, tRTRS 2, tPPD 2 and PHY_RD_LAT 2. ROW_BITS resets to 16 and TWO_RANKS to 1, with every
+hash mask zero. WM_HIGH resets to 40, WM_LOW to 16, MIN_WR_BATCH to 8, HIT_CAP to 16 and IDLE_TIMEOUT to 32.
+POSTPONE_MAX resets to 4 and PULLIN_MAX to 0. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve 0
+and ACT limit 255.
+
+PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
+accounting-window boundary. A commit whose reserves add up to more than 60 is discarded and sets
+STATUS.COMMIT_REFUSED, which the next successful commit clears. The accounting unit that defines the window is not
+built yet, so a commit currently applies in the cycle after the write.
+
+Partition reserves
+~~~~~~~~~~~~~~~~~~
+
+The read side has 60 host entries and the write side 63. For each side, partition p holds occ(p) entries: a read
+from its AR handshake to its R handshake, a write from its AW handshake until its data has been read for the WR or
+it has merged into an older entry of the same line. The shared pool is the entry count less the sum over every
+partition of max(occ(p), RESERVE(p)), and it can be negative after a commit. Bit p of the ready vector is set when
+an entry is free and either occ(p) < RESERVE(p) or the pool is positive. Error requests need an entry but no
+reserve.
+
+Timing rules
+------------
+
+The controller never issues a command that breaks one of these rules, for the values in the timing registers.
+Clocks are DRAM clocks, and a command's clock is its first clock.
+
+Per bank:
+
+- ACT to RD or WR at least tRCD. ACT to PRE at least tRAS. ACT to ACT at least tRC. PRE to ACT at least tRP.
+- RD to PRE at least tRTP. WR to PRE at least CWL + 8 + tWR.
+- RD with auto-precharge precharges at max(RD + tRTP, ACT + tRAS). WR with auto-precharge precharges at
+  max(WR + CWL + 8 + tWR, ACT + tRAS). The next ACT to the bank follows at least tRP later.
+- RD and WR go only to an open bank and name its open row. ACT goes only to a closed bank.
+
+Per rank:
+
+- ACT to ACT of another bank at least tRRD_L in the same bank group, tRRD_S otherwise.
+- At most four ACTs in any window of tFAW clocks.
+- RD to RD and WR to WR at least tCCD_L in the same bank group, tCCD_S otherwise.
+- WR to RD at least CWL + 8 + tWTR_L in the same bank group, CWL + 8 + tWTR_S otherwise.
+- RD to WR at least tRTW.
+- PRE, PREab and PREsb to the next of them at least tPPD.
+- REFab only when every bank of the rank has been closed for tRP. Nothing is issued to the rank for tRFC after it.
+- REFsb only when bank ba of every bank group has been closed for tRP. Nothing is issued to those banks for tRFCsb.
+- RFMab and RFMsb follow the rules of REFab and REFsb.
+- PREab and PREsb respect tRAS, tRTP and write recovery of every bank they close.
+
+Data bus, across ranks:
+
+- A read burst occupies clocks RD + CL to RD + CL + 7, a write burst WR + CWL to WR + CWL + 7.
+- Bursts never overlap. Two consecutive bursts of different ranks leave at least tRTRS idle clocks between them.
+
+Refresh:
+
+- From the first command after CTRL.ENABLE is set, at every clock t, each rank has received at least
+  floor((t - t0) / tREFI) - POSTPONE_MAX refreshes, where t0 is the clock of that first command.
+
+Order at the interface
+~~~~~~~~~~~~~~~~~~~~~~
+
+Commands to different banks may be issued in any order. Read and write bursts follow their commands in command
+order. The controller may reorder requests of different lines freely, within the outcome rules above.
+
+Enable and bring-up
+-------------------
+
+After reset, firmware writes the timing registers, the address map and the partition configuration, and then sets
+CTRL.ENABLE. No AXI request is accepted while CTRL.ENABLE is low. After ENABLE is set the controller waits tRC, sends
+PREab to each rank, sets STATUS.INIT_DONE and starts taking requests. One refresh is owed on each rank from that
+point. Clearing CTRL.ENABLE under traffic is not supported.
+
+Resets
+------
+
+A core reset alone (``rst_ni``) clears every queue, the return buffer, all registers and every sticky status.
+While it is asserted and until CTRL.ENABLE is set again, no AXI channel is ready and ``rd_part_ready`` and
+``wr_part_ready`` are zero. Transactions in flight are lost, so the AXI master must be reset with the core. APB
+accesses during a core reset complete with PSLVERR.
+
+An APB reset alone (``prst_ni``) resets only the APB side of the register crossing. A transfer in progress is
+abandoned. A write already handed to the core completes there and its answer is discarded. Core registers keep
+their values, and AXI traffic goes on. The first access after either reset ends completes normally, and no access
+is ever replayed or invented by a reset.
+
+Limits of this release
+----------------------
+
+The partition accounting unit is not built, so partitions are served in a rotating order, every partition counts
+as neither urgent, capped nor activation-limited, and floors, ceilings, weights and ACT limits have no effect.
+Refresh is all-bank, one REFab per rank each tREFI with no postponement. Same-bank refresh, row-hammer tracking,
+RFM, patrol scrub, the error log and the per-partition counters are not built, and their registers only store
+values.
