@@ -97,9 +97,12 @@ package qdc_pkg;
     logic [COL_W-1:0]  col;
   } qdc_dram_addr_t;
 
+  // Only the bank fields of the address are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] bank_of(qdc_dram_addr_t addr);
     return {addr.rank, addr.bg, addr.ba};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // READ RETURN ROUTING
   typedef enum logic [1:0] {

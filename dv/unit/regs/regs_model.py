@@ -1,0 +1,274 @@
+"""Register table of the controller and the packed layout of the configuration outputs."""
+
+from dataclasses import dataclass, field
+
+
+@dataclass
+class Field:
+    name: str
+    lsb: int
+    width: int
+    reset: int
+    cfg: str | None = None  # path in qdc_cfg_t, or None
+
+    @property
+    def mask(self):
+        return ((1 << self.width) - 1) << self.lsb
+
+
+@dataclass
+class Register:
+    name: str
+    offset: int
+    access: str  # RW, RWL (locked while enabled), RO, W1C, STAGED
+    fields: list[Field] = field(default_factory=list)
+
+    @property
+    def mask(self):
+        value = 0
+        for item in self.fields:
+            value |= item.mask
+        return value
+
+    @property
+    def reset(self):
+        value = 0
+        for item in self.fields:
+            value |= item.reset << item.lsb
+        return value
+
+
+TIMING_RESET = {
+    "cl": 42, "cwl": 40, "t_rcd": 42, "t_rp": 42, "t_ras": 84, "t_rc": 126, "t_wr": 78,
+    "t_rtp": 20, "t_ccd_s": 8, "t_ccd_l": 13, "t_rrd_s": 8, "t_rrd_l": 13, "t_faw": 32,
+    "t_wtr_s": 7, "t_wtr_l": 26, "t_rfc": 767, "t_rfcsb": 338, "t_refi": 10140,
+    "t_rtw": 14, "t_rtrs": 2, "t_ppd": 2, "phy_rd_lat": 2,
+}
+
+
+def _tim(name, lsb, width=8):
+    return Field(name, lsb, width, TIMING_RESET[name], "tim." + name)
+
+
+REGISTERS = [
+    Register("CTRL", 0x000, "RW", [
+        Field("enable", 0, 1, 0, "enable"),
+        Field("auto_precharge", 1, 1, 0, "sched.auto_precharge"),
+        Field("ref_same_bank", 2, 1, 0, "refresh.same_bank"),
+        Field("rfm_all_bank", 3, 1, 0, "refresh.rfm_all_bank"),
+    ]),
+    Register("STATUS", 0x004, "RO", [
+        Field("init_done", 0, 1, 0),
+        Field("phy_fatal", 1, 1, 0),
+        Field("commit_refused", 2, 1, 0),
+        Field("commit_pending", 3, 1, 0),
+    ]),
+    Register("VERSION", 0x008, "RO", [Field("version", 0, 32, 0x0001_0000)]),
+    Register("INT_STATUS", 0x00C, "W1C", [Field("status", 0, 4, 0)]),
+    Register("INT_ENABLE", 0x010, "RW", [Field("enable", 0, 4, 0)]),
+    Register("TIM_ACT", 0x020, "RWL",
+             [_tim("t_rcd", 0), _tim("t_rp", 8), _tim("t_ras", 16), _tim("t_rc", 24)]),
+    Register("TIM_CAS", 0x024, "RWL",
+             [_tim("cl", 0), _tim("cwl", 8), _tim("t_wr", 16), _tim("t_rtp", 24)]),
+    Register("TIM_CCD", 0x028, "RWL",
+             [_tim("t_ccd_s", 0), _tim("t_ccd_l", 8), _tim("t_rrd_s", 16), _tim("t_rrd_l", 24)]),
+    Register("TIM_TURN", 0x02C, "RWL",
+             [_tim("t_faw", 0), _tim("t_wtr_s", 8), _tim("t_wtr_l", 16), _tim("t_rtw", 24)]),
+    Register("TIM_MISC", 0x030, "RWL",
+             [_tim("t_rtrs", 0), _tim("t_ppd", 8), _tim("phy_rd_lat", 16, 4)]),
+    Register("TIM_RFC", 0x034, "RWL", [_tim("t_rfc", 0, 12), _tim("t_rfcsb", 16, 12)]),
+    Register("TIM_REFI", 0x038, "RWL", [_tim("t_refi", 0, 16)]),
+    Register("ADDR_MAP", 0x040, "RWL", [
+        Field("row_bits", 0, 5, 16, "map.row_bits"),
+        Field("two_ranks", 8, 1, 1, "map.two_ranks"),
+    ]),
+    Register("HASH_BG01", 0x044, "RWL", [
+        Field("bg0", 0, 16, 0, "map.hash_bg0"),
+        Field("bg1", 16, 16, 0, "map.hash_bg1"),
+    ]),
+    Register("HASH_BG2_BA0", 0x048, "RWL", [
+        Field("bg2", 0, 16, 0, "map.hash_bg2"),
+        Field("ba0", 16, 16, 0, "map.hash_ba0"),
+    ]),
+    Register("HASH_BA1_RANK", 0x04C, "RWL", [
+        Field("ba1", 0, 16, 0, "map.hash_ba1"),
+        Field("rank", 16, 16, 0, "map.hash_rank"),
+    ]),
+    Register("SCHED_WM", 0x050, "RW", [
+        Field("wm_high", 0, 7, 40, "sched.wm_high"),
+        Field("wm_low", 8, 7, 16, "sched.wm_low"),
+        Field("min_wr_batch", 16, 7, 8, "sched.min_wr_batch"),
+    ]),
+    Register("SCHED_PAGE", 0x054, "RW", [
+        Field("hit_cap", 0, 6, 16, "sched.hit_cap"),
+        Field("idle_timeout", 8, 8, 32, "sched.idle_timeout"),
+    ]),
+    Register("REF_CFG", 0x060, "RW", [
+        Field("postpone_max", 0, 3, 4, "refresh.postpone_max"),
+        Field("pullin_max", 4, 3, 0, "refresh.pullin_max"),
+    ]),
+    Register("RH_CFG", 0x064, "RW", [Field("rh_threshold", 0, 16, 4096, "refresh.rh_threshold")]),
+    Register("ACCT_WINDOW", 0x070, "RW", [Field("length", 0, 20, 20000, "acct.window_len")]),
+    Register("ACCT_ACT_WINDOW", 0x074, "RW", [Field("length", 0, 20, 128, "acct.act_window")]),
+    Register("ACCT_COST", 0x078, "RW", [
+        Field("act_cost", 0, 8, 8, "acct.act_cost"),
+        Field("pre_cost", 8, 8, 8, "acct.pre_cost"),
+    ]),
+    Register("PART_COMMIT", 0x07C, "COMMIT", [Field("commit", 0, 1, 0)]),
+]
+
+NUM_PART = 16
+PART_FIELDS = [
+    Field("weight", 0, 4, 1),
+    Field("floor_pct", 4, 7, 0),
+    Field("ceil_pct", 11, 7, 100),
+    Field("reserve", 18, 6, 0),
+    Field("act_limit", 24, 8, 255),
+]
+for _part in range(NUM_PART):
+    REGISTERS.append(Register(f"PART_CFG{_part}", 0x080 + 4 * _part, "STAGED", list(PART_FIELDS)))
+
+BY_NAME = {reg.name: reg for reg in REGISTERS}
+BY_OFFSET = {reg.offset: reg for reg in REGISTERS}
+
+RESERVE_SUM_MAX = 60
+CL_RANGE = (32, 80)
+CWL_RANGE = (32, 72)
+ROW_BITS_RANGE = (10, 16)
+
+# Packed layouts of qdc_pkg, most significant field first
+CFG_LAYOUT = [
+    ("enable", 1),
+    ("tim", [
+        ("t_rcd", 8), ("t_rp", 8), ("t_ras", 8), ("t_rc", 8), ("cl", 8), ("cwl", 8),
+        ("t_wr", 8), ("t_rtp", 8), ("t_ccd_s", 8), ("t_ccd_l", 8), ("t_rrd_s", 8),
+        ("t_rrd_l", 8), ("t_faw", 8), ("t_wtr_s", 8), ("t_wtr_l", 8), ("t_rtw", 8),
+        ("t_rtrs", 8), ("t_ppd", 8), ("phy_rd_lat", 4), ("t_rfc", 12), ("t_rfcsb", 12),
+        ("t_refi", 16),
+    ]),
+    ("map", [
+        ("row_bits", 5), ("two_ranks", 1), ("hash_bg0", 16), ("hash_bg1", 16),
+        ("hash_bg2", 16), ("hash_ba0", 16), ("hash_ba1", 16), ("hash_rank", 16),
+    ]),
+    ("sched", [
+        ("wm_high", 7), ("wm_low", 7), ("min_wr_batch", 7), ("hit_cap", 6),
+        ("idle_timeout", 8), ("auto_precharge", 1),
+    ]),
+    ("refresh", [
+        ("same_bank", 1), ("postpone_max", 3), ("pullin_max", 3), ("rh_threshold", 16),
+        ("rfm_all_bank", 1),
+    ]),
+    ("acct", [("window_len", 20), ("act_window", 20), ("act_cost", 8), ("pre_cost", 8)]),
+]
+
+PART_LAYOUT = [("weight", 4), ("floor_pct", 7), ("ceil_pct", 7), ("reserve", 6), ("act_limit", 8)]
+
+
+def _flatten(layout, prefix=""):
+    items = []
+    for name, kind in layout:
+        if isinstance(kind, list):
+            items.extend(_flatten(kind, prefix + name + "."))
+        else:
+            items.append((prefix + name, kind))
+    return items
+
+
+CFG_FIELDS = _flatten(CFG_LAYOUT)
+CFG_WIDTH = sum(width for _, width in CFG_FIELDS)
+PART_WIDTH = sum(width for _, width in PART_LAYOUT)
+
+
+def unpack(value, fields):
+    """Split a packed value into a dict, first field in the most significant bits."""
+    result = {}
+    position = sum(width for _, width in fields)
+    for name, width in fields:
+        position -= width
+        result[name] = (value >> position) & ((1 << width) - 1)
+    return result
+
+
+class RegModel:
+    """Expected register contents, driven by the same accesses as the design."""
+
+    def __init__(self):
+        self.reset_core()
+
+    def reset_core(self):
+        self.values = {reg.name: reg.reset for reg in REGISTERS}
+        self.active = [self.values[f"PART_CFG{part}"] for part in range(NUM_PART)]
+        self.commit_pending = False
+        self.commit_refused = False
+        self.int_status = 0
+        self.init_done = 0
+        self.phy_fatal = 0
+
+    @property
+    def enabled(self):
+        return bool(self.values["CTRL"] & 1)
+
+    def write(self, offset, data, strb=0xF):
+        """Apply a write; return True when PSLVERR is expected."""
+        reg = BY_OFFSET.get(offset)
+        if reg is None or strb != 0xF or reg.access == "RO":
+            return True
+        if reg.access == "RWL":
+            if self.enabled:
+                return True
+            if reg.name == "TIM_CAS":
+                cl = data & 0xFF
+                cwl = (data >> 8) & 0xFF
+                if not (CL_RANGE[0] <= cl <= CL_RANGE[1] and CWL_RANGE[0] <= cwl <= CWL_RANGE[1]):
+                    return True
+            if reg.name == "ADDR_MAP":
+                row_bits = data & 0x1F
+                if not ROW_BITS_RANGE[0] <= row_bits <= ROW_BITS_RANGE[1]:
+                    return True
+        if reg.access == "W1C":
+            self.int_status &= ~data & reg.mask
+        elif reg.access == "COMMIT":
+            if data & 1:
+                self.commit_pending = True
+        else:
+            self.values[reg.name] = data & reg.mask
+        return False
+
+    def read(self, offset):
+        """Return (data, slverr)."""
+        reg = BY_OFFSET.get(offset)
+        if reg is None:
+            return 0, True
+        if reg.name == "STATUS":
+            return (self.init_done | (self.phy_fatal << 1) | (int(self.commit_refused) << 2) |
+                    (int(self.commit_pending) << 3)), False
+        if reg.name == "INT_STATUS":
+            return self.int_status, False
+        if reg.name == "PART_COMMIT":
+            return int(self.commit_pending), False
+        return self.values[reg.name], False
+
+    def staged_reserve_sum(self):
+        return sum((self.values[f"PART_CFG{part}"] >> 18) & 0x3F for part in range(NUM_PART))
+
+    def window_end(self):
+        if not self.commit_pending:
+            return
+        self.commit_pending = False
+        if self.staged_reserve_sum() <= RESERVE_SUM_MAX:
+            self.active = [self.values[f"PART_CFG{part}"] for part in range(NUM_PART)]
+            self.commit_refused = False
+        else:
+            self.commit_refused = True
+
+    def expected_cfg(self):
+        cfg = {name: 0 for name, _ in CFG_FIELDS}
+        for reg in REGISTERS:
+            for item in reg.fields:
+                if item.cfg is not None:
+                    cfg[item.cfg] = (self.values[reg.name] >> item.lsb) & ((1 << item.width) - 1)
+        return cfg
+
+    def expected_part(self, part):
+        word = self.active[part]
+        return {item.name: (word >> item.lsb) & ((1 << item.width) - 1) for item in PART_FIELDS}

@@ -1,0 +1,62 @@
+// Assertions for the pclk side of the register crossing.
+module qdc_apb_slave_checker
+  import qdc_pkg::*;
+(
+    input logic                  pclk_i,
+    input logic                  prst_ni,
+    input logic                  psel_i,
+    input logic                  pready_o,
+    input logic                  pslverr_o,
+    input logic                  start,
+    input logic                  req_q,
+    input logic                  alive_q,
+    input logic                  linked_q,
+    input logic                  ack_sync,
+    input logic                  ready_sync,
+    input logic                  down_sync,
+    input logic                  need_low_sync,
+    input logic                  core_up_sync,
+    input logic                  apb_regs_write_o,
+    input logic [APB_ADDR_W-1:0] apb_regs_addr_o,
+    input logic [APB_DATA_W-1:0] apb_regs_wdata_o
+);
+
+  // HANDSHAKE
+  a_start_when_linked :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni)
+    start |-> linked_q && alive_q && ready_sync && core_up_sync && !ack_sync && !req_q);
+
+  a_req_held_for_answer :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni)
+    (req_q && !ack_sync && !need_low_sync) |=> req_q);
+
+  a_req_ends_with_response :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) $fell(req_q) |-> pready_o);
+
+  a_fields_stable_outside_start :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) !start |=> $stable(
+      apb_regs_write_o
+  ) && $stable(
+      apb_regs_addr_o
+  ) && $stable(
+      apb_regs_wdata_o
+  ));
+
+  // LINK
+  a_linked_is_alive :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) linked_q |-> alive_q);
+
+  a_link_after_down :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) $rose(alive_q) |-> $past(down_sync));
+
+  // RESPONSE
+  a_pready_one_cycle :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) pready_o |=> !pready_o);
+
+  a_pready_in_transfer :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) pready_o |-> psel_i);
+
+  a_slverr_with_pready :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni) pslverr_o |-> pready_o);
+
+endmodule
