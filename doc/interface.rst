@@ -141,8 +141,9 @@ codeword takes exactly one symbol from each device.
 
 Each codeword is RS(10,8) over GF(2^8) with primitive polynomial x^8 + x^4 + x^3 + x^2 + 1 and alpha = 0x02. The
 code is systematic with roots alpha^1 and alpha^2. Written as c(x) = sum of c_i x^i, the symbol of data device d is
-c_(9-d), device 8 holds c_1 and device 9 holds c_0. This is the code that ``galois.ReedSolomon(10, 8)`` builds, with
-the message [device 0, ..., device 7] and the codeword [device 0, ..., device 9].
+c_(9-d), device 8 holds c_1 and device 9 holds c_0. The generator polynomial is x^2 + 0x06 x + 0x08. This is
+``galois.ReedSolomon(255, 253)`` shortened to ten symbols: encoding the message [device 0, ..., device 7] gives the
+codeword [device 0, ..., device 9].
 
 We decode with S1 = c(alpha) and S2 = c(alpha^2). A codeword with both syndromes zero is clean. Position p matches
 when S1 is nonzero and S2 = S1 alpha^p. The error is then in device 9 - p with value S1 alpha^-p. A line is

@@ -224,7 +224,7 @@ package qdc_pkg;
     logic                  ce;
     logic                  ue;
     logic [3:0]            device;
-    logic [15:0]           syndrome;  // codeword 0 syndrome, {S2, S1}
+    logic [15:0]           syndrome;  // {S2, S1} of the first codeword with a nonzero syndrome
     logic [AXI_DATA_W-1:0] data;
   } qdc_dec_out_t;
 

@@ -466,17 +466,17 @@ async def apb_reset_alone(dut):
 def test_regs_unit():
     from cocotb_tools.runner import get_results, get_runner
 
-    root = Path(__file__).resolve().parents[3]
+    rtl = Path(os.environ.get("QDC_RTL_DIR", Path(__file__).resolve().parents[3] / "rtl"))
     build_root = Path(os.environ.get("QDC_BUILD_DIR", Path(__file__).resolve().parent / "sim_build"))
     sources = [
-        root / "rtl" / "qdc_pkg.sv",
-        root / "rtl" / "qdc_sync.sv",
-        root / "rtl" / "qdc_reset_sync.sv",
-        root / "rtl" / "qdc_apb_slave.sv",
-        root / "rtl" / "qdc_regs.sv",
-        root / "rtl" / "checkers" / "qdc_apb_slave_checker.sv",
-        root / "rtl" / "checkers" / "qdc_regs_checker.sv",
-        root / "rtl" / "checkers" / "qdc_regs_bind.sv",
+        rtl / "qdc_pkg.sv",
+        rtl / "qdc_sync.sv",
+        rtl / "qdc_reset_sync.sv",
+        rtl / "qdc_apb_slave.sv",
+        rtl / "qdc_regs.sv",
+        rtl / "checkers" / "qdc_apb_slave_checker.sv",
+        rtl / "checkers" / "qdc_regs_checker.sv",
+        rtl / "checkers" / "qdc_regs_bind.sv",
         Path(__file__).resolve().parent / "qdc_regs_tb.sv",
     ]
     runner = get_runner("verilator")
