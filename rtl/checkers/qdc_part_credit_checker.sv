@@ -1,0 +1,55 @@
+// Assertions for one side's per-partition occupancy counters.
+/* verilator lint_off UNUSEDSIGNAL */
+module qdc_part_credit_checker
+  import qdc_pkg::*;
+#(
+    parameter int unsigned SIZE = RQ_HOST
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic                              alloc_valid_i,
+    input logic [  PART_W-1:0]               alloc_part_i,
+    input logic [         1:0]               release_valid_i,
+    input logic [         1:0][  PART_W-1:0] release_part_i,
+    input logic                              room_next_i,
+    input logic [NUM_PART-1:0]               part_ready_o,
+    input logic [NUM_PART-1:0][QCOUNT_W-1:0] occupancy_q
+);
+
+  // The properties are disabled by the reset that the design uses asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+
+  logic [NUM_PART-1:0] underflow;
+  logic [NUM_PART-1:0] overflow;
+  logic [QCOUNT_W+PART_W:0] total;
+
+  always_comb begin
+    total = '0;
+    for (int unsigned part = 0; part < NUM_PART; part++) begin
+      int unsigned released;
+      released = 0;
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (release_valid_i[port] && release_part_i[port] == PART_W'(part)) begin
+          released++;
+        end
+      end
+      underflow[part] = 32'(occupancy_q[part]) < released;
+      overflow[part] = occupancy_q[part] > QCOUNT_W'(SIZE);
+      total = total + (QCOUNT_W + PART_W + 1)'(occupancy_q[part]);
+    end
+  end
+
+  a_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) underflow == '0);
+
+  a_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow == '0);
+
+  a_total_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total <= (QCOUNT_W + PART_W + 1)'(SIZE));
+
+  a_ready_needs_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !room_next_i |=> part_ready_o == '0);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */

@@ -1,0 +1,125 @@
+// Assertions for the return buffer: allocation, completion, per-ID order and skid bounds.
+/* verilator lint_off UNUSEDSIGNAL */
+module qdc_return_buffer_checker
+  import qdc_pkg::*;
+#(
+    parameter int unsigned ENTRIES = RQ_HOST,
+    parameter int unsigned SKID_DEPTH = 4
+) (
+    input logic                                                  clk_i,
+    input logic                                                  rst_ni,
+    input logic                                                  fe_rb_alloc_valid_i,
+    input logic         [            RQ_IDX_W-1:0]               fe_rb_alloc_idx_i,
+    input logic                                                  dec_host,
+    input qdc_dec_out_t                                          dec_out_i,
+    input logic                                                  fwd_accept,
+    input qdc_fwd_t                                              wq_rb_fwd_i,
+    input logic                                                  rb_wq_fwd_ready_o,
+    input qdc_rd_cpl_t                                           rq_rb_cpl_i,
+    input logic         [             ENTRIES-1:0]               live_q,
+    input logic         [             ENTRIES-1:0]               done_q,
+    input logic         [             ENTRIES-1:0]               taken_q,
+    input logic         [             ENTRIES-1:0][AXI_ID_W-1:0] id_q,
+    input logic                                                  take,
+    input logic         [            RQ_IDX_W-1:0]               grant_idx,
+    input logic         [             ENTRIES-1:0]               grant,
+    input logic                                                  read_valid_q,
+    input logic         [          SKID_DEPTH-1:0]               skid_valid_q,
+    input logic         [          SKID_DEPTH-1:0][RQ_IDX_W-1:0] skid_idx_q,
+    input logic                                                  skid_pop,
+    input logic         [$clog2(SKID_DEPTH+1)-1:0]               in_flight_q
+);
+
+  // The reset both clears the shadow flops and disables the properties.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned SEQ_W = 32;
+
+  // ALLOCATION AGE
+  // A private allocation count per entry, independent of the design's age matrix.
+  logic [  SEQ_W-1:0]            seq_next_q;
+  logic [ENTRIES-1:0][SEQ_W-1:0] seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_next_q <= '0;
+    end else if (fe_rb_alloc_valid_i) begin
+      seq_next_q <= seq_next_q + SEQ_W'(1);
+      seq_q[fe_rb_alloc_idx_i] <= seq_next_q;
+    end
+  end
+
+  // ALLOCATION
+  a_alloc_host_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_rb_alloc_valid_i |-> fe_rb_alloc_idx_i < RQ_IDX_W'(ENTRIES));
+
+  a_alloc_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_rb_alloc_valid_i |-> !live_q[fe_rb_alloc_idx_i]);
+
+  // COMPLETION
+  a_dec_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dec_host |-> live_q[dec_out_i.tag.idx] && !done_q[dec_out_i.tag.idx]);
+
+  a_fwd_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_accept |-> live_q[wq_rb_fwd_i.idx] && !done_q[wq_rb_fwd_i.idx]);
+
+  a_cpl_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_rb_cpl_i.valid |-> live_q[rq_rb_cpl_i.idx] && !done_q[rq_rb_cpl_i.idx]);
+
+  a_sources_distinct :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(dec_host && fwd_accept && dec_out_i.tag.idx == wq_rb_fwd_i.idx)
+        && !(dec_host && rq_rb_cpl_i.valid && dec_out_i.tag.idx == rq_rb_cpl_i.idx)
+        && !(fwd_accept && rq_rb_cpl_i.valid && wq_rb_fwd_i.idx == rq_rb_cpl_i.idx));
+
+  a_fwd_yields_to_dec :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_host |-> !rb_wq_fwd_ready_o);
+
+  // PER-ID ORDER
+  // Neither the arbiter nor R may pass an older live entry of the same ID.
+  logic [ENTRIES-1:0] take_passes;
+  logic [ENTRIES-1:0] pop_passes;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      take_passes[entry] = live_q[entry] && !taken_q[entry] && !grant[entry]
+          && id_q[entry] == id_q[grant_idx] && seq_q[entry] < seq_q[grant_idx];
+      pop_passes[entry] = live_q[entry] && RQ_IDX_W'(entry) != skid_idx_q[0]
+          && id_q[entry] == id_q[skid_idx_q[0]] && seq_q[entry] < seq_q[skid_idx_q[0]];
+    end
+  end
+
+  a_take_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> $onehot(grant));
+
+  a_take_in_id_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> take_passes == '0);
+
+  a_take_ready_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take |-> live_q[grant_idx] && done_q[grant_idx] && !taken_q[grant_idx]);
+
+  a_r_in_id_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_pop |-> pop_passes == '0);
+
+  a_release_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skid_pop |-> live_q[skid_idx_q[0]] && taken_q[skid_idx_q[0]]);
+
+  // SKID FIFO
+  a_skid_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    read_valid_q |-> !skid_valid_q[SKID_DEPTH-1] || skid_pop);
+
+  a_in_flight_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= ($clog2(
+      SKID_DEPTH + 1
+  ))'(SKID_DEPTH));
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
