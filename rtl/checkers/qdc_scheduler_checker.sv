@@ -1,0 +1,272 @@
+// Assertions on the scheduler picks.
+module qdc_scheduler_checker
+  import qdc_pkg::*;
+(
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            pick_enable_i,
+    input logic                            write_mode_i,
+    // Only the capped and ACT-limited bits of the order are checked.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input qdc_part_order_t                 part_order_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input qdc_sched_entry_t                rq_sched_entry_i [RQ_DEPTH],
+    input qdc_sched_entry_t                wq_sched_entry_i [WQ_DEPTH],
+    input qdc_issue_t                      tc_issue_i       [NUM_LANE],
+    input logic             [NUM_RANK-1:0] ref_sched_block_i,
+    input logic                            rq_col_valid_i,
+    input logic                            wq_col_valid_i,
+    input logic             [RQ_DEPTH-1:0] rq_col_win_i,
+    input logic             [WQ_DEPTH-1:0] wq_col_win_i,
+    input qdc_col_pick_t                   sched_col_pick_i,
+    input qdc_row_pick_t                   sched_row_pick_i [       2]
+);
+
+  // The reset both clears the history flops and disables the properties.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam int unsigned ROW_PICKS = 2;
+  localparam int unsigned HISTORY = 4;  // picks 1 to 3 cycles back
+  localparam int unsigned RANK_LSB = BANK_W - RANK_W;
+
+  qdc_col_pick_t col;
+  qdc_row_pick_t row [ROW_PICKS];
+
+  assign col = sched_col_pick_i;
+  assign row = sched_row_pick_i;
+
+  // EXPORTED STATE TWO CYCLES BACK
+  logic [RQ_DEPTH-1:0] rq_hit;
+  logic [RQ_DEPTH-1:0] rq_miss;
+  logic [WQ_DEPTH-1:0] wq_hit;
+  logic [WQ_DEPTH-1:0] wq_miss;
+  logic [RQ_DEPTH-1:0] rq_hit_q [2];
+  logic [RQ_DEPTH-1:0] rq_miss_q[2];
+  logic [WQ_DEPTH-1:0] wq_hit_q [2];
+  logic [WQ_DEPTH-1:0] wq_miss_q[2];
+
+  always_comb begin
+    for (int j = 0; j < RQ_DEPTH; j++) begin
+      rq_hit[j]  = rq_sched_entry_i[j].valid && rq_sched_entry_i[j].hit;
+      rq_miss[j] = rq_sched_entry_i[j].valid && !rq_sched_entry_i[j].hit;
+    end
+    for (int j = 0; j < WQ_DEPTH; j++) begin
+      wq_hit[j]  = wq_sched_entry_i[j].valid && wq_sched_entry_i[j].hit;
+      wq_miss[j] = wq_sched_entry_i[j].valid && !wq_sched_entry_i[j].hit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_hit_q  <= '{default: '0};
+      rq_miss_q <= '{default: '0};
+      wq_hit_q  <= '{default: '0};
+      wq_miss_q <= '{default: '0};
+    end else begin
+      rq_hit_q  <= '{rq_hit, rq_hit_q[0]};
+      rq_miss_q <= '{rq_miss, rq_miss_q[0]};
+      wq_hit_q  <= '{wq_hit, wq_hit_q[0]};
+      wq_miss_q <= '{wq_miss, wq_miss_q[0]};
+    end
+  end
+
+  // PICK HISTORY
+  // Entry [k] holds the picks of k cycles back. A pick is in S2 while it is at the output, so
+  // the issue lanes show the pick of one cycle back.
+  qdc_col_pick_t col_hist        [  HISTORY];
+  qdc_row_pick_t row_hist        [  HISTORY] [ROW_PICKS];
+  logic          col_prev_issued;
+  logic          row_prev_issued [ROW_PICKS];
+
+  always_comb begin
+    col_hist[0] = col;
+    row_hist[0] = row;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 1; k < HISTORY; k++) begin
+        col_hist[k] <= '0;
+        row_hist[k] <= '{default: '0};
+      end
+    end else begin
+      for (int k = 1; k < HISTORY; k++) begin
+        col_hist[k] <= col_hist[k-1];
+        row_hist[k] <= row_hist[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    col_prev_issued = col_hist[1].valid && tc_issue_i[LANE_COL].valid
+        && (tc_issue_i[LANE_COL].cmd == CMD_RD || tc_issue_i[LANE_COL].cmd == CMD_WR)
+        && (tc_issue_i[LANE_COL].write == col_hist[1].write)
+        && (tc_issue_i[LANE_COL].idx == col_hist[1].idx);
+    for (int lane = 0; lane < ROW_PICKS; lane++) begin
+      row_prev_issued[lane] = row_hist[1][lane].valid && tc_issue_i[LANE_ROW0+lane].valid
+          && (tc_issue_i[LANE_ROW0+lane].cmd == CMD_ACT
+              || tc_issue_i[LANE_ROW0+lane].cmd == CMD_PRE)
+          && ({tc_issue_i[LANE_ROW0+lane].rank, tc_issue_i[LANE_ROW0+lane].bg,
+               tc_issue_i[LANE_ROW0+lane].ba} == row_hist[1][lane].bank);
+    end
+  end
+
+  function automatic logic same_entry(input logic a_valid, input logic a_write,
+                                      input logic [RQ_IDX_W-1:0] a_idx, input logic b_valid,
+                                      input logic b_write, input logic [RQ_IDX_W-1:0] b_idx);
+    return a_valid && b_valid && (a_write == b_write) && (a_idx == b_idx);
+  endfunction
+
+  // GATES TWO CYCLES BACK
+  logic [NUM_PART-1:0] capped_q[2];
+  logic [NUM_PART-1:0] act_limited_q[2];
+  logic [NUM_RANK-1:0] block_q[2];
+  logic [ROW_PICKS-1:0] row_prev_issued_vec;
+  logic [ROW_PICKS-1:0] row_prev_issued_q[2];
+  logic col_prev_issued_q[2];
+
+  always_comb begin
+    for (int lane = 0; lane < ROW_PICKS; lane++) begin
+      row_prev_issued_vec[lane] = row_prev_issued[lane];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      capped_q <= '{default: '0};
+      act_limited_q <= '{default: '0};
+      block_q <= '{default: '0};
+      row_prev_issued_q <= '{default: '0};
+      col_prev_issued_q <= '{default: '0};
+    end else begin
+      capped_q <= '{part_order_i.capped, capped_q[0]};
+      act_limited_q <= '{part_order_i.act_limited, act_limited_q[0]};
+      block_q <= '{ref_sched_block_i, block_q[0]};
+      row_prev_issued_q <= '{row_prev_issued_vec, row_prev_issued_q[0]};
+      col_prev_issued_q <= '{col_prev_issued, col_prev_issued_q[0]};
+    end
+  end
+
+  // ONE COLUMN PICK
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_col_valid_i && wq_col_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rq_col_win_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wq_col_win_i));
+
+  // ROW PICK BANKS
+  for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_vs_col
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        col.valid && row[lane].valid |-> col.bank != row[lane].bank);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row[0].valid && row[1].valid |-> row[0].bank != row[1].bank);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      row[0].valid && row[1].valid && !row[0].pre && !row[1].pre
+      |-> row[0].bank[RANK_LSB+:RANK_W] != row[1].bank[RANK_LSB+:RANK_W]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !row[0].valid |-> !row[1].valid);
+
+  // PICKED ENTRIES WERE CANDIDATES
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid |-> (col.write ? wq_hit_q[1][col.idx] : rq_hit_q[1][col.idx]));
+
+  for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_entry
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        row[lane].valid && row[lane].charged
+        |-> (row[lane].write ? wq_miss_q[1][row[lane].idx] : rq_miss_q[1][row[lane].idx]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        row[lane].valid && !row[lane].charged |-> row[lane].pre);
+  end
+
+  // ENABLE AND INIT
+  logic any_pick;
+
+  assign any_pick = col.valid || row[0].valid || row[1].valid;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) any_pick |-> $past(
+      pick_enable_i
+  ) && $past(
+      pick_enable_i, 2
+  ));
+
+  // DIRECTION
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.write |-> $past(
+      write_mode_i, 2
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid && !col.write && $past(
+      write_mode_i, 2
+  ) |-> col.tag.kind == RTAG_FILL);
+
+  // PARTITION AND REFRESH GATES
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid |-> !capped_q[1][col.part]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid |-> !block_q[1][col.bank[RANK_LSB+:RANK_W]]);
+
+  for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        row[lane].valid && !row[lane].pre
+        |-> !act_limited_q[1][row[lane].part]
+            && !capped_q[1][row[lane].part]
+            && !block_q[1][row[lane].bank[RANK_LSB+:RANK_W]]);
+  end
+
+  // MASK DEPTH
+  // A column pick never repeats an entry picked one or two cycles earlier, nor one picked three
+  // cycles earlier that issued. A dropped pick may come back after three cycles.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid |-> !same_entry(
+      col.valid, col.write, col.idx, col_hist[1].valid, col_hist[1].write, col_hist[1].idx
+  ) && !same_entry(
+      col.valid, col.write, col.idx, col_hist[2].valid, col_hist[2].write, col_hist[2].idx
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid && col_prev_issued_q[1] |-> !same_entry(
+      col.valid, col.write, col.idx, col_hist[3].valid, col_hist[3].write, col_hist[3].idx
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid && col_hist[2].valid && col_hist[2].ap |-> col.bank != col_hist[2].bank);
+
+  for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_mask
+    for (genvar other = 0; other < ROW_PICKS; other++) begin : gen_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          row[lane].valid && row_hist[1][other].valid
+          |-> row[lane].bank != row_hist[1][other].bank);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          row[lane].valid && row_hist[2][other].valid
+          |-> row[lane].bank != row_hist[2][other].bank);
+
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          row[lane].valid && row_prev_issued_q[1][other]
+          |-> row[lane].bank != row_hist[3][other].bank);
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        row[lane].valid && col_hist[2].valid |-> row[lane].bank != col_hist[2].bank);
+  end
+
+  // COVERAGE
+  cover property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.write);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.ap);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid && !col.write && col.tag.kind == RTAG_FILL && $past(
+      write_mode_i, 2
+  ));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      row[0].valid && row[1].valid && !row[0].pre && !row[1].pre);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) row[1].valid && row[1].pre);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) row[0].valid && !row[0].charged);
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid && col_hist[1].valid && (col.write == col_hist[1].write)
+      && (col.part == col_hist[1].part));
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      col.valid && col_hist[3].valid && !col_prev_issued_q[1] && same_entry(
+      col.valid, col.write, col.idx, col_hist[3].valid, col_hist[3].write, col_hist[3].idx
+  ));
+
+endmodule

@@ -1,0 +1,230 @@
+// Scheduler S1a for one queue: candidates and the oldest of each partition.
+module qdc_sched_select
+  import qdc_pkg::*;
+#(
+    parameter int unsigned DEPTH = RQ_DEPTH,
+    parameter bit WRITE_QUEUE = 1'b0,
+    localparam int unsigned IDX_W = $clog2(DEPTH)
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            pick_enable_i,
+    input  logic                            write_mode_i,
+    input  qdc_sched_entry_t                entry_i             [DEPTH],
+    input  logic             [   DEPTH-1:0] older_same_part_i   [DEPTH],
+    input  logic             [NUM_PART-1:0] part_capped_i,
+    input  logic             [NUM_PART-1:0] part_urgent_i,
+    input  logic             [NUM_BANK-1:0] bank_col_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_act_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_ap_ok_i,
+    // Only the fields that name the last picks are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qdc_col_pick_t                   sched_col_pick_i,
+    input  qdc_issue_t                      tc_issue_col_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic             [   DEPTH-1:0] col_oldest_s1a_o,
+    output logic             [   DEPTH-1:0] col_second_s1a_o,
+    output logic             [NUM_PART-1:0] col_has_s1a_o,
+    output logic             [NUM_PART-1:0] col_has_two_s1a_o,
+    output logic             [   DEPTH-1:0] act_oldest_s1a_o,
+    output logic             [   DEPTH-1:0] pre_oldest_s1a_o,
+    output logic             [   DEPTH-1:0] ap_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_hit_live_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
+    output logic                            host_pending_s1a_o,
+    output logic                            fill_pending_s1a_o,
+    output logic                            urgent_pending_s1a_o
+);
+
+  localparam int unsigned RANK_LSB = BANK_W - RANK_W;
+
+  // Log-depth "two or more bits set" tree.
+  function automatic logic at_least_two(input logic [DEPTH-1:0] bits);
+    logic [DEPTH-1:0] any_set;
+    logic [DEPTH-1:0] two_set;
+    any_set = bits;
+    two_set = '0;
+    for (int step = 1; step < DEPTH; step = step * 2) begin
+      for (int i = 0; i + step < DEPTH; i = i + 2 * step) begin
+        two_set[i] = two_set[i] | two_set[i+step] | (any_set[i] & any_set[i+step]);
+        any_set[i] = any_set[i] | any_set[i+step];
+      end
+    end
+    return two_set[0];
+  endfunction
+
+  // PICK MASK
+  logic             prev_pick_here;
+  logic             prev_issue_here;
+  logic [DEPTH-1:0] entry_mask;
+
+  assign prev_pick_here = sched_col_pick_i.valid && (sched_col_pick_i.write == WRITE_QUEUE);
+  assign prev_issue_here = tc_issue_col_i.valid
+      && (tc_issue_col_i.cmd == CMD_RD || tc_issue_col_i.cmd == CMD_WR)
+      && (tc_issue_col_i.write == WRITE_QUEUE);
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      entry_mask[j] = (prev_pick_here && sched_col_pick_i.idx[IDX_W-1:0] == IDX_W'(j))
+          || (prev_issue_here && tc_issue_col_i.idx[IDX_W-1:0] == IDX_W'(j));
+    end
+  end
+
+  // ENTRY ELIGIBILITY
+  logic [DEPTH-1:0] is_fill;
+  logic [DEPTH-1:0] direction_ok;
+  logic [DEPTH-1:0] capped;
+  logic [DEPTH-1:0] col_cand;
+  logic [DEPTH-1:0] act_cand;
+  logic [DEPTH-1:0] pre_cand;
+  logic [DEPTH-1:0] hit_valid;
+  logic [DEPTH-1:0] hit_live;
+  logic [DEPTH-1:0] miss_live;
+  logic [DEPTH-1:0] ap_entry;
+  logic [RANK_W-1:0] rank[DEPTH];
+  logic [NUM_BANK-1:0] bank_onehot[DEPTH];
+  logic [NUM_PART-1:0] part_onehot[DEPTH];
+
+  for (genvar j = 0; j < DEPTH; j++) begin : gen_entry
+    logic [BANK_W-1:0] bank;
+    logic              wants;
+
+    assign bank = entry_i[j].bank;
+    assign rank[j] = bank[RANK_LSB+:RANK_W];
+    assign bank_onehot[j] = NUM_BANK'(1) << bank;
+    assign part_onehot[j] = NUM_PART'(1) << entry_i[j].part;
+    assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
+    assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
+    assign capped[j] = |(part_capped_i & part_onehot[j]);
+    assign wants = pick_enable_i && entry_i[j].valid && direction_ok[j];
+
+    assign col_cand[j] = wants && entry_i[j].hit && bank_col_ok_i[bank] && !entry_mask[j];
+    assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank];
+    assign pre_cand[j] = wants && !entry_i[j].hit && bank_pre_ok_i[bank];
+
+    assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
+    assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
+    assign miss_live[j] = entry_i[j].valid && !entry_i[j].hit && direction_ok[j] && !capped[j];
+    assign ap_entry[j] = bank_ap_ok_i[bank];
+  end
+
+  // OLDEST PER PARTITION
+  // The second oldest column candidate lets S1b step past the pick that S1a could not yet see.
+  logic [DEPTH-1:0] col_oldest;
+  logic [DEPTH-1:0] col_second;
+  logic [DEPTH-1:0] act_oldest;
+  logic [DEPTH-1:0] pre_oldest;
+
+  for (genvar j = 0; j < DEPTH; j++) begin : gen_oldest
+    logic [DEPTH-1:0] col_older;
+    logic [DEPTH-1:0] act_older;
+    logic [DEPTH-1:0] pre_older;
+
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        col_older[i] = col_cand[i] && older_same_part_i[i][j];
+        act_older[i] = act_cand[i] && older_same_part_i[i][j] && (rank[i] == rank[j]);
+        pre_older[i] = pre_cand[i] && older_same_part_i[i][j];
+      end
+    end
+
+    assign col_oldest[j] = col_cand[j] && !(|col_older);
+    assign col_second[j] = col_cand[j] && (|col_older) && !at_least_two(col_older);
+    assign act_oldest[j] = act_cand[j] && !(|act_older);
+    assign pre_oldest[j] = pre_cand[j] && !(|pre_older);
+  end
+
+  // PARTITION SUMMARY
+  logic [NUM_PART-1:0] col_has;
+  logic [NUM_PART-1:0] col_has_two;
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : gen_part
+    logic [DEPTH-1:0] members;
+
+    always_comb begin
+      for (int j = 0; j < DEPTH; j++) begin
+        members[j] = col_cand[j] && part_onehot[j][p];
+      end
+    end
+
+    assign col_has[p] = |members;
+    assign col_has_two[p] = at_least_two(members);
+  end
+
+  // BANK SUMMARY
+  logic [NUM_BANK-1:0] bank_hit_live;
+  logic [NUM_BANK-1:0] bank_miss;
+  logic [NUM_BANK-1:0] bank_hit_any;
+  logic [NUM_BANK-1:0] bank_hit_multi;
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : gen_bank
+    logic [DEPTH-1:0] in_bank;
+
+    always_comb begin
+      for (int j = 0; j < DEPTH; j++) begin
+        in_bank[j] = bank_onehot[j][b];
+      end
+    end
+
+    assign bank_hit_live[b] = |(hit_live & in_bank);
+    assign bank_miss[b] = |(miss_live & in_bank);
+    assign bank_hit_any[b] = |(hit_valid & in_bank);
+    assign bank_hit_multi[b] = at_least_two(hit_valid & in_bank);
+  end
+
+  // DRAIN SUMMARY
+  logic host_pending;
+  logic fill_pending;
+  logic urgent_pending;
+
+  always_comb begin
+    host_pending   = 1'b0;
+    fill_pending   = 1'b0;
+    urgent_pending = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      host_pending |= entry_i[j].valid && !is_fill[j] && !capped[j];
+      fill_pending |= entry_i[j].valid && is_fill[j] && !capped[j];
+      urgent_pending |= !WRITE_QUEUE && entry_i[j].valid && !is_fill[j]
+          && part_urgent_i[entry_i[j].part];
+    end
+  end
+
+  // S1A FLOPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_oldest_s1a_o <= '0;
+      col_second_s1a_o <= '0;
+      col_has_s1a_o <= '0;
+      col_has_two_s1a_o <= '0;
+      act_oldest_s1a_o <= '0;
+      pre_oldest_s1a_o <= '0;
+      ap_s1a_o <= '0;
+      bank_hit_live_s1a_o <= '0;
+      bank_miss_s1a_o <= '0;
+      bank_hit_any_s1a_o <= '0;
+      bank_hit_multi_s1a_o <= '0;
+      host_pending_s1a_o <= 1'b0;
+      fill_pending_s1a_o <= 1'b0;
+      urgent_pending_s1a_o <= 1'b0;
+    end else begin
+      col_oldest_s1a_o <= col_oldest;
+      col_second_s1a_o <= col_second;
+      col_has_s1a_o <= col_has;
+      col_has_two_s1a_o <= col_has_two;
+      act_oldest_s1a_o <= act_oldest;
+      pre_oldest_s1a_o <= pre_oldest;
+      ap_s1a_o <= ap_entry;
+      bank_hit_live_s1a_o <= bank_hit_live;
+      bank_miss_s1a_o <= bank_miss;
+      bank_hit_any_s1a_o <= bank_hit_any;
+      bank_hit_multi_s1a_o <= bank_hit_multi;
+      host_pending_s1a_o <= host_pending;
+      fill_pending_s1a_o <= fill_pending;
+      urgent_pending_s1a_o <= urgent_pending;
+    end
+  end
+
+endmodule

@@ -1,0 +1,489 @@
+// Command scheduler: one column and two row picks per cycle in partition order.
+module qdc_scheduler
+  import qdc_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    // Only the enable bit and the scheduler fields of the configuration are read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  qdc_cfg_t                        cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  qdc_part_order_t                 part_order_i,
+    input  qdc_sched_entry_t                rq_sched_entry_i          [RQ_DEPTH],
+    input  logic             [RQ_DEPTH-1:0] rq_sched_older_same_part_i[RQ_DEPTH],
+    input  qdc_sched_entry_t                wq_sched_entry_i          [WQ_DEPTH],
+    input  logic             [WQ_DEPTH-1:0] wq_sched_older_same_part_i[WQ_DEPTH],
+    input  logic             [QCOUNT_W-1:0] wq_sched_progress_count_i,
+    input  logic                            wq_sched_force_write_i,
+    input  qdc_bank_state_t                 tc_bank_state_i           [NUM_BANK],
+    input  qdc_issue_t                      tc_issue_i                [NUM_LANE],
+    input  logic             [NUM_RANK-1:0] ref_sched_block_i,
+    input  logic                            ref_sched_init_done_i,
+    output qdc_col_pick_t                   sched_col_pick_o,
+    output qdc_row_pick_t                   sched_row_pick_o          [       2]
+);
+
+  localparam int unsigned ROW_PICKS = 2;
+
+  function automatic logic [NUM_BANK-1:0] bank_onehot(input logic valid,
+                                                      input logic [BANK_W-1:0] bank);
+    logic [NUM_BANK-1:0] onehot;
+    onehot = '0;
+    onehot[bank] = valid;
+    return onehot;
+  endfunction
+
+  // Lowest set bit, with a log-depth prefix OR.
+  function automatic logic [NUM_BANK-1:0] lowest_set(input logic [NUM_BANK-1:0] bits);
+    logic [NUM_BANK-1:0] below;
+    below = bits << 1;
+    for (int step = 1; step < NUM_BANK; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return bits & ~below;
+  endfunction
+
+  qdc_col_pick_t sched_col_pick_q;
+  qdc_row_pick_t sched_row_pick_q [ROW_PICKS];
+  logic          pick_enable;
+
+  assign pick_enable = cfg_i.enable && ref_sched_init_done_i;
+
+  // PARTITION ORDER
+  // Positions are compared with the partition number as tie-break, so the order stays total
+  // even if the order vector is not a permutation.
+  logic [NUM_PART-1:0][PART_W-1:0] part_position;
+  logic [NUM_PART-1:0][NUM_PART-1:0] part_ahead;
+  logic [NUM_PART-1:0][NUM_PART-1:0] part_ahead_s1a_q;
+  logic [NUM_PART-1:0] part_capped_s1a_q;
+  logic [NUM_PART-1:0] part_act_limited_s1a_q;
+
+  always_comb begin
+    part_position = '0;
+    for (int k = 0; k < NUM_PART; k++) begin
+      part_position[part_order_i.order[k]] |= PART_W'(k);
+    end
+    for (int q = 0; q < NUM_PART; q++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        part_ahead[q][p] = (part_position[q] < part_position[p])
+            || ((part_position[q] == part_position[p]) && (q < p));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_ahead_s1a_q <= '0;
+      part_capped_s1a_q <= '0;
+      part_act_limited_s1a_q <= '0;
+    end else begin
+      part_ahead_s1a_q <= part_ahead;
+      part_capped_s1a_q <= part_order_i.capped;
+      part_act_limited_s1a_q <= part_order_i.act_limited;
+    end
+  end
+
+  // DIRECTION
+  logic write_mode;
+  logic rq_host_pending_s1a;
+  logic rq_fill_pending_s1a;
+  logic rq_urgent_pending_s1a;
+  logic wq_host_pending_s1a;
+  logic wq_fill_pending_s1a;
+  logic wq_urgent_pending_s1a;
+
+  qdc_sched_drain u_drain (
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .enable_i                 (cfg_i.enable),
+      .wm_high_i                (cfg_i.sched.wm_high),
+      .wm_low_i                 (cfg_i.sched.wm_low),
+      .min_wr_batch_i           (cfg_i.sched.min_wr_batch),
+      .wq_sched_progress_count_i(wq_sched_progress_count_i),
+      .wq_sched_force_write_i   (wq_sched_force_write_i),
+      .read_pending_s1a_i       (rq_host_pending_s1a),
+      .urgent_read_s1a_i        (rq_urgent_pending_s1a | wq_urgent_pending_s1a),
+      .write_pending_s1a_i      (wq_host_pending_s1a),
+      .fill_pending_s1a_i       (rq_fill_pending_s1a | wq_fill_pending_s1a),
+      .rd_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD),
+      .wr_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR),
+      .write_mode_o             (write_mode)
+  );
+
+  // BANK STATE
+  logic [NUM_BANK-1:0] bank_rd_ok;
+  logic [NUM_BANK-1:0] bank_wr_ok;
+  logic [NUM_BANK-1:0] bank_act_ok;
+  logic [NUM_BANK-1:0] bank_pre_ok;
+  logic [NUM_BANK-1:0] bank_ap_ok;
+  logic [NUM_BANK-1:0] bank_idle_s1a;
+  logic [NUM_BANK-1:0] rq_bank_hit_live_s1a;
+  logic [NUM_BANK-1:0] rq_bank_miss_s1a;
+  logic [NUM_BANK-1:0] rq_bank_hit_any_s1a;
+  logic [NUM_BANK-1:0] rq_bank_hit_multi_s1a;
+  logic [NUM_BANK-1:0] wq_bank_hit_live_s1a;
+  logic [NUM_BANK-1:0] wq_bank_miss_s1a;
+  logic [NUM_BANK-1:0] wq_bank_hit_any_s1a;
+  logic [NUM_BANK-1:0] wq_bank_hit_multi_s1a;
+
+  qdc_sched_bank u_bank (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .hit_cap_i              (cfg_i.sched.hit_cap),
+      .idle_timeout_i         (cfg_i.sched.idle_timeout),
+      .auto_precharge_i       (cfg_i.sched.auto_precharge),
+      .tc_bank_state_i        (tc_bank_state_i),
+      .tc_issue_i             (tc_issue_i),
+      .ref_sched_block_i      (ref_sched_block_i),
+      .sched_col_pick_i       (sched_col_pick_q),
+      .sched_row_pick_i       (sched_row_pick_q),
+      .bank_hit_live_s1a_i    (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
+      .bank_miss_s1a_i        (rq_bank_miss_s1a | wq_bank_miss_s1a),
+      .rq_bank_hit_any_s1a_i  (rq_bank_hit_any_s1a),
+      .rq_bank_hit_multi_s1a_i(rq_bank_hit_multi_s1a),
+      .wq_bank_hit_any_s1a_i  (wq_bank_hit_any_s1a),
+      .wq_bank_hit_multi_s1a_i(wq_bank_hit_multi_s1a),
+      .bank_rd_ok_o           (bank_rd_ok),
+      .bank_wr_ok_o           (bank_wr_ok),
+      .bank_act_ok_o          (bank_act_ok),
+      .bank_pre_ok_o          (bank_pre_ok),
+      .bank_ap_ok_o           (bank_ap_ok),
+      .bank_idle_s1a_o        (bank_idle_s1a)
+  );
+
+  // S1A CANDIDATES
+  logic [RQ_DEPTH-1:0] rq_col_oldest_s1a;
+  logic [RQ_DEPTH-1:0] rq_col_second_s1a;
+  logic [NUM_PART-1:0] rq_col_has_s1a;
+  logic [NUM_PART-1:0] rq_col_has_two_s1a;
+  logic [RQ_DEPTH-1:0] rq_act_oldest_s1a;
+  logic [RQ_DEPTH-1:0] rq_pre_oldest_s1a;
+  logic [RQ_DEPTH-1:0] rq_ap_s1a;
+  logic [WQ_DEPTH-1:0] wq_col_oldest_s1a;
+  logic [WQ_DEPTH-1:0] wq_col_second_s1a;
+  logic [NUM_PART-1:0] wq_col_has_s1a;
+  logic [NUM_PART-1:0] wq_col_has_two_s1a;
+  logic [WQ_DEPTH-1:0] wq_act_oldest_s1a;
+  logic [WQ_DEPTH-1:0] wq_pre_oldest_s1a;
+  logic [WQ_DEPTH-1:0] wq_ap_s1a;
+
+  qdc_sched_select #(
+      .DEPTH      (RQ_DEPTH),
+      .WRITE_QUEUE(1'b0)
+  ) u_rq_select (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pick_enable_i       (pick_enable),
+      .write_mode_i        (write_mode),
+      .entry_i             (rq_sched_entry_i),
+      .older_same_part_i   (rq_sched_older_same_part_i),
+      .part_capped_i       (part_order_i.capped),
+      .part_urgent_i       (part_order_i.urgent),
+      .bank_col_ok_i       (bank_rd_ok),
+      .bank_act_ok_i       (bank_act_ok),
+      .bank_pre_ok_i       (bank_pre_ok),
+      .bank_ap_ok_i        (bank_ap_ok),
+      .sched_col_pick_i    (sched_col_pick_q),
+      .tc_issue_col_i      (tc_issue_i[LANE_COL]),
+      .col_oldest_s1a_o    (rq_col_oldest_s1a),
+      .col_second_s1a_o    (rq_col_second_s1a),
+      .col_has_s1a_o       (rq_col_has_s1a),
+      .col_has_two_s1a_o   (rq_col_has_two_s1a),
+      .act_oldest_s1a_o    (rq_act_oldest_s1a),
+      .pre_oldest_s1a_o    (rq_pre_oldest_s1a),
+      .ap_s1a_o            (rq_ap_s1a),
+      .bank_hit_live_s1a_o (rq_bank_hit_live_s1a),
+      .bank_miss_s1a_o     (rq_bank_miss_s1a),
+      .bank_hit_any_s1a_o  (rq_bank_hit_any_s1a),
+      .bank_hit_multi_s1a_o(rq_bank_hit_multi_s1a),
+      .host_pending_s1a_o  (rq_host_pending_s1a),
+      .fill_pending_s1a_o  (rq_fill_pending_s1a),
+      .urgent_pending_s1a_o(rq_urgent_pending_s1a)
+  );
+
+  qdc_sched_select #(
+      .DEPTH      (WQ_DEPTH),
+      .WRITE_QUEUE(1'b1)
+  ) u_wq_select (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pick_enable_i       (pick_enable),
+      .write_mode_i        (write_mode),
+      .entry_i             (wq_sched_entry_i),
+      .older_same_part_i   (wq_sched_older_same_part_i),
+      .part_capped_i       (part_order_i.capped),
+      .part_urgent_i       (part_order_i.urgent),
+      .bank_col_ok_i       (bank_wr_ok),
+      .bank_act_ok_i       (bank_act_ok),
+      .bank_pre_ok_i       (bank_pre_ok),
+      .bank_ap_ok_i        (bank_ap_ok),
+      .sched_col_pick_i    (sched_col_pick_q),
+      .tc_issue_col_i      (tc_issue_i[LANE_COL]),
+      .col_oldest_s1a_o    (wq_col_oldest_s1a),
+      .col_second_s1a_o    (wq_col_second_s1a),
+      .col_has_s1a_o       (wq_col_has_s1a),
+      .col_has_two_s1a_o   (wq_col_has_two_s1a),
+      .act_oldest_s1a_o    (wq_act_oldest_s1a),
+      .pre_oldest_s1a_o    (wq_pre_oldest_s1a),
+      .ap_s1a_o            (wq_ap_s1a),
+      .bank_hit_live_s1a_o (wq_bank_hit_live_s1a),
+      .bank_miss_s1a_o     (wq_bank_miss_s1a),
+      .bank_hit_any_s1a_o  (wq_bank_hit_any_s1a),
+      .bank_hit_multi_s1a_o(wq_bank_hit_multi_s1a),
+      .host_pending_s1a_o  (wq_host_pending_s1a),
+      .fill_pending_s1a_o  (wq_fill_pending_s1a),
+      .urgent_pending_s1a_o(wq_urgent_pending_s1a)
+  );
+
+  // S1B PER-QUEUE PICKS
+  logic                                       rq_col_substitute;
+  logic          [NUM_PART-1:0]               rq_col_has;
+  logic          [NUM_PART-1:0]               rq_col_has_substitute;
+  logic          [NUM_RANK-1:0][NUM_PART-1:0] rq_act_has;
+  logic          [NUM_PART-1:0]               rq_pre_has;
+  logic                                       wq_col_substitute;
+  logic          [NUM_PART-1:0]               wq_col_has;
+  logic          [NUM_PART-1:0]               wq_col_has_substitute;
+  logic          [NUM_RANK-1:0][NUM_PART-1:0] wq_act_has;
+  logic          [NUM_PART-1:0]               wq_pre_has;
+  logic          [NUM_PART-1:0]               rq_col_select;
+  logic          [NUM_RANK-1:0][NUM_PART-1:0] rq_act_select;
+  logic          [NUM_PART-1:0]               rq_pre_select;
+  logic          [NUM_PART-1:0]               wq_col_select;
+  logic          [NUM_RANK-1:0][NUM_PART-1:0] wq_act_select;
+  logic          [NUM_PART-1:0]               wq_pre_select;
+  qdc_col_pick_t                              rq_col_pick;
+  qdc_row_pick_t                              rq_act_pick           [NUM_RANK];
+  qdc_row_pick_t                              rq_pre_pick;
+  qdc_col_pick_t                              wq_col_pick;
+  qdc_row_pick_t                              wq_act_pick           [NUM_RANK];
+  qdc_row_pick_t                              wq_pre_pick;
+
+  qdc_sched_pick #(
+      .DEPTH      (RQ_DEPTH),
+      .WRITE_QUEUE(1'b0)
+  ) u_rq_pick (
+      .entry_i             (rq_sched_entry_i),
+      .col_oldest_s1a_i    (rq_col_oldest_s1a),
+      .col_second_s1a_i    (rq_col_second_s1a),
+      .col_has_s1a_i       (rq_col_has_s1a),
+      .col_has_two_s1a_i   (rq_col_has_two_s1a),
+      .act_oldest_s1a_i    (rq_act_oldest_s1a),
+      .pre_oldest_s1a_i    (rq_pre_oldest_s1a),
+      .ap_s1a_i            (rq_ap_s1a),
+      .sched_col_pick_i    (sched_col_pick_q),
+      .sched_row_pick_i    (sched_row_pick_q),
+      .col_substitute_o    (rq_col_substitute),
+      .col_has_o           (rq_col_has),
+      .col_has_substitute_o(rq_col_has_substitute),
+      .act_has_o           (rq_act_has),
+      .pre_has_o           (rq_pre_has),
+      .col_select_i        (rq_col_select),
+      .act_select_i        (rq_act_select),
+      .pre_select_i        (rq_pre_select),
+      .col_pick_o          (rq_col_pick),
+      .act_pick_o          (rq_act_pick),
+      .pre_pick_o          (rq_pre_pick)
+  );
+
+  qdc_sched_pick #(
+      .DEPTH      (WQ_DEPTH),
+      .WRITE_QUEUE(1'b1)
+  ) u_wq_pick (
+      .entry_i             (wq_sched_entry_i),
+      .col_oldest_s1a_i    (wq_col_oldest_s1a),
+      .col_second_s1a_i    (wq_col_second_s1a),
+      .col_has_s1a_i       (wq_col_has_s1a),
+      .col_has_two_s1a_i   (wq_col_has_two_s1a),
+      .act_oldest_s1a_i    (wq_act_oldest_s1a),
+      .pre_oldest_s1a_i    (wq_pre_oldest_s1a),
+      .ap_s1a_i            (wq_ap_s1a),
+      .sched_col_pick_i    (sched_col_pick_q),
+      .sched_row_pick_i    (sched_row_pick_q),
+      .col_substitute_o    (wq_col_substitute),
+      .col_has_o           (wq_col_has),
+      .col_has_substitute_o(wq_col_has_substitute),
+      .act_has_o           (wq_act_has),
+      .pre_has_o           (wq_pre_has),
+      .col_select_i        (wq_col_select),
+      .act_select_i        (wq_act_select),
+      .pre_select_i        (wq_pre_select),
+      .col_pick_o          (wq_col_pick),
+      .act_pick_o          (wq_act_pick),
+      .pre_pick_o          (wq_pre_pick)
+  );
+
+  // S1B PARTITION CHOICE
+  // Within the winning partition a write-queue entry goes before a fill read.
+  logic [NUM_PART-1:0] col_first;
+  logic [NUM_PART-1:0] act_first            [NUM_RANK];
+  logic [NUM_PART-1:0] pre_first;
+
+  logic [NUM_PART-1:0] col_first_plain;
+  logic [NUM_PART-1:0] col_first_substitute;
+  logic                col_substitute;
+  logic [NUM_PART-1:0] wq_col_has_effective;
+
+  qdc_sched_first u_col_first (
+      .has_i  ((rq_col_has | wq_col_has) & ~part_capped_s1a_q),
+      .ahead_i(part_ahead_s1a_q),
+      .first_o(col_first_plain)
+  );
+
+  qdc_sched_first u_col_first_substitute (
+      .has_i  ((rq_col_has_substitute | wq_col_has_substitute) & ~part_capped_s1a_q),
+      .ahead_i(part_ahead_s1a_q),
+      .first_o(col_first_substitute)
+  );
+
+  assign col_substitute = rq_col_substitute || wq_col_substitute;
+  assign col_first = col_substitute ? col_first_substitute : col_first_plain;
+  assign wq_col_has_effective = col_substitute ? wq_col_has_substitute : wq_col_has;
+
+  for (genvar r = 0; r < NUM_RANK; r++) begin : gen_act_first
+    qdc_sched_first u_act_first (
+        .has_i  ((rq_act_has[r] | wq_act_has[r]) & ~part_capped_s1a_q & ~part_act_limited_s1a_q),
+        .ahead_i(part_ahead_s1a_q),
+        .first_o(act_first[r])
+    );
+
+    assign wq_act_select[r] = act_first[r] & wq_act_has[r];
+    assign rq_act_select[r] = act_first[r] & ~wq_act_has[r];
+  end
+
+  qdc_sched_first u_pre_first (
+      .has_i  ((rq_pre_has | wq_pre_has) & ~part_capped_s1a_q),
+      .ahead_i(part_ahead_s1a_q),
+      .first_o(pre_first)
+  );
+
+  assign wq_col_select = col_first & wq_col_has_effective;
+  assign rq_col_select = col_first & ~wq_col_has_effective;
+  assign wq_pre_select = pre_first & wq_pre_has;
+  assign rq_pre_select = pre_first & ~wq_pre_has;
+
+  // COLUMN PICK
+  qdc_col_pick_t col_pick;
+
+  always_comb begin
+    col_pick = wq_col_pick.valid ? wq_col_pick : rq_col_pick;
+    col_pick.valid = col_pick.valid && pick_enable;
+  end
+
+  // IDLE PRECHARGE
+  logic [NUM_BANK-1:0] idle_avail;
+  logic [NUM_BANK-1:0] idle_onehot;
+  logic [  BANK_W-1:0] idle_bank;
+
+  always_comb begin
+    idle_avail = bank_idle_s1a;
+    for (int lane = 0; lane < ROW_PICKS; lane++) begin
+      idle_avail &= ~bank_onehot(sched_row_pick_q[lane].valid, sched_row_pick_q[lane].bank);
+    end
+    idle_onehot = lowest_set(idle_avail);
+    idle_bank   = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      idle_bank |= idle_onehot[b] ? BANK_W'(b) : '0;
+    end
+  end
+
+  // PRECHARGE LANE
+  // A PRE names the open row it closes. It never goes with a column pick to the same bank.
+  qdc_row_pick_t pre_pick;
+
+  always_comb begin
+    if (wq_pre_pick.valid) begin
+      pre_pick = wq_pre_pick;
+    end else if (rq_pre_pick.valid) begin
+      pre_pick = rq_pre_pick;
+    end else begin
+      pre_pick = '0;
+      pre_pick.valid = |idle_avail;
+      pre_pick.pre = 1'b1;
+      pre_pick.bank = idle_bank;
+    end
+    pre_pick.row = tc_bank_state_i[pre_pick.bank].row;
+    pre_pick.valid = pre_pick.valid && pick_enable
+        && !(col_pick.valid && (col_pick.bank == pre_pick.bank));
+  end
+
+  // ACTIVATE RANK ORDER
+  // Ranks whose best ACTs come from one partition take turns.
+  qdc_row_pick_t act_pick    [NUM_RANK];
+  logic          rank_turn_q;
+  logic          rank0_ahead;
+  logic          rank0_first;
+  qdc_row_pick_t act_best;
+  qdc_row_pick_t act_other;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANK; r++) begin
+      act_pick[r] = wq_act_pick[r].valid ? wq_act_pick[r] : rq_act_pick[r];
+      act_pick[r].valid = act_pick[r].valid && pick_enable;
+    end
+
+    rank0_ahead = 1'b0;
+    for (int q = 0; q < NUM_PART; q++) begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        rank0_ahead |= act_first[0][q] && act_first[1][p] && part_ahead_s1a_q[q][p];
+      end
+    end
+    if (|(act_first[0] & act_first[1])) begin
+      rank0_ahead = !rank_turn_q;
+    end
+
+    rank0_first = act_pick[0].valid && (!act_pick[1].valid || rank0_ahead);
+    act_best = rank0_first ? act_pick[0] : act_pick[1];
+    act_other = rank0_first ? act_pick[1] : act_pick[0];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_turn_q <= 1'b0;
+    end else begin
+      rank_turn_q <= !rank_turn_q;
+    end
+  end
+
+  // ROW LANES
+  qdc_row_pick_t row_pick[ROW_PICKS];
+
+  always_comb begin
+    if (act_best.valid) begin
+      row_pick[0] = act_best;
+      row_pick[1] = pre_pick.valid ? pre_pick : act_other;
+    end else begin
+      row_pick[0] = pre_pick;
+      row_pick[1] = '0;
+    end
+  end
+
+  // S1B FLOPS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sched_col_pick_q <= '0;
+    end else begin
+      sched_col_pick_q.valid <= col_pick.valid;
+      if (col_pick.valid) begin
+        sched_col_pick_q <= col_pick;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_flop
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sched_row_pick_q[lane] <= '0;
+      end else begin
+        sched_row_pick_q[lane].valid <= row_pick[lane].valid;
+        if (row_pick[lane].valid) begin
+          sched_row_pick_q[lane] <= row_pick[lane];
+        end
+      end
+    end
+  end
+
+  assign sched_col_pick_o = sched_col_pick_q;
+  assign sched_row_pick_o = sched_row_pick_q;
+
+endmodule
