@@ -201,8 +201,8 @@ Outcome where requests meet on one line
   handshake.
 - For each write accepted after the read's AR handshake, the read returns the line either with or without that
   write, never with part of it. The choice is free for each such write.
-- Two reads with the same ID to one line never see the line go back in time: the later read returns no write that
-  the earlier one returned without, and nothing older than the earlier one returned.
+- Two reads with the same ID to one line never see the line go back in time. The later read returns every write
+  that the earlier one returned.
 - Writes to one line take effect in acceptance order. Partial writes merge byte by byte.
 - Every accepted write reaches the DRAM or is overwritten in full by a later write to the same line. No write is
   lost and none is applied twice.
@@ -219,7 +219,9 @@ address not 64-byte aligned                     A read gives AxLEN + 1 R beats, 
 address out of range                            DECERR with the same beat counts. No memory access.
 uncorrectable host read                         SLVERR, with the data as read
 uncorrectable read-modify-write fill            the line is written poisoned, and later reads of it give
-                                                SLVERR until a write covers every byte of the line.
+                                                SLVERR until one write, or writes merged into one queue
+                                                entry, cover every byte of the line. Partial writes that
+                                                land in separate entries leave it poisoned.
                                                 INT_STATUS.POISONED_FILL is set.
 fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
                                                 reset. No further command is issued. Every R beat from then

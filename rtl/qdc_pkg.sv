@@ -139,6 +139,25 @@ package qdc_pkg;
     logic [PART_W-1:0] merge_part;
   } qdc_wq_release_t;
 
+  // BETWEEN THE QUEUES
+  typedef struct packed {
+    logic                valid;
+    logic [RQ_IDX_W-1:0] idx;
+    logic                forwarded;  // served by the write queue, never scheduled
+  } qdc_wq_lookup_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [WQ_IDX_W-1:0] wq_idx;
+    logic [PART_W-1:0]   part;
+    qdc_dram_addr_t      addr;
+  } qdc_fill_req_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [WQ_IDX_W-1:0] wq_idx;
+  } qdc_fill_abort_t;
+
   // QUEUE ENTRIES AS THE SCHEDULER SEES THEM
   typedef struct packed {
     logic              valid;  // needs a DRAM command now

@@ -1,0 +1,124 @@
+// Assertions for the read queue.
+module qdc_read_queue_checker
+  import qdc_pkg::*;
+(
+    // Assertions read only some fields of the structs and vectors they are given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input qdc_rd_install_t                 fe_rq_install_i,
+    input qdc_wq_lookup_t                  wq_rq_lookup_i,
+    input qdc_fill_req_t                   wq_rq_fill_req_i,
+    input logic                            rq_wq_fill_ready_o,
+    input qdc_issue_t                      tc_issue_i        [NUM_LANE],
+    input logic                            phy_fatal_i,
+    input qdc_sched_entry_t                rq_sched_entry_o  [RQ_DEPTH],
+    input qdc_rd_cpl_t                     rq_rb_cpl_o,
+    input qdc_fill_abort_t                 rq_wq_fill_abort_o,
+    input logic             [RQ_DEPTH-1:0] valid_q,
+    input logic             [RQ_DEPTH-1:0] lookup_wait_q,
+    input logic             [RQ_DEPTH-1:0] candidate_q,
+    input logic             [RQ_DEPTH-1:0] pending_q,
+    input logic                            fill_accept,
+    input logic             [RQ_IDX_W-1:0] fill_idx
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The reset clears the shadow flops and also disables the properties
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [RQ_DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {RQ_HOST{1'b1}}};
+
+  logic                rd_issue;
+  logic [RQ_IDX_W-1:0] rd_issue_idx;
+
+  assign rd_issue = tc_issue_i[LANE_COL].valid && (tc_issue_i[LANE_COL].cmd == CMD_RD);
+  assign rd_issue_idx = tc_issue_i[LANE_COL].idx;
+
+  // ALLOCATION
+  a_host_install_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_rq_install_i.valid |-> (fe_rq_install_i.idx < RQ_IDX_W'(RQ_HOST))
+        && !valid_q[fe_rq_install_i.idx]);
+
+  a_fill_install_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fill_accept |-> (fill_idx >= RQ_IDX_W'(RQ_HOST)) && !valid_q[fill_idx]);
+
+  a_fill_ready_means_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rq_wq_fill_ready_o |-> !(&valid_q[RQ_DEPTH-1:RQ_HOST]));
+
+  // LOOKUP RESULT
+  a_lookup_follows_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_rq_install_i.valid |=> wq_rq_lookup_i.valid && (wq_rq_lookup_i.idx == $past(
+      fe_rq_install_i.idx
+  )));
+
+  a_lookup_only_after_install :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wq_rq_lookup_i.valid |-> lookup_wait_q[wq_rq_lookup_i.idx]);
+
+  a_forwarded_read_leaves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wq_rq_lookup_i.valid && wq_rq_lookup_i.forwarded) |=> !valid_q[$past(
+      wq_rq_lookup_i.idx
+  )]);
+
+  // STATE CONSISTENCY
+  a_candidate_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (candidate_q & ~valid_q) == '0);
+
+  a_pending_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (pending_q & ~(valid_q & HOST_MASK)) == '0);
+
+  a_lookup_wait_host :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lookup_wait_q & ~(valid_q & HOST_MASK)) == '0);
+
+  a_candidate_after_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (candidate_q & lookup_wait_q) == '0);
+
+  for (genvar e = 0; e < RQ_DEPTH; e++) begin : gen_entry
+    a_export_matches_state :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rq_sched_entry_o[e].valid == candidate_q[e]);
+
+    if (e < RQ_HOST) begin : gen_host_tag
+      a_host_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        candidate_q[e] |-> (rq_sched_entry_o[e].tag.kind == RTAG_HOST)
+            && (rq_sched_entry_o[e].tag.idx == RQ_IDX_W'(e)));
+    end else begin : gen_fill_tag
+      a_fill_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        candidate_q[e] |-> rq_sched_entry_o[e].tag.kind == RTAG_FILL);
+    end
+  end
+
+  // ISSUE AND DRAIN
+  a_rd_issue_candidate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> candidate_q[rd_issue_idx]);
+
+  a_cpl_only_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_rb_cpl_o.valid |-> $past(
+      phy_fatal_i
+  ) && (rq_rb_cpl_o.idx < RQ_IDX_W'(RQ_HOST)));
+
+  a_abort_only_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_wq_fill_abort_o.valid |-> $past(
+      phy_fatal_i
+  ));
+
+  // FILL HANDSHAKE
+  a_fill_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wq_rq_fill_req_i.valid && !rq_wq_fill_ready_o) |=> $stable(
+      wq_rq_fill_req_i
+  ));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,239 @@
+// Assertions for the write queue and its forwarding.
+module qdc_write_queue_checker
+  import qdc_pkg::*;
+#(
+    parameter int unsigned FWD_BOUND = 4096  // cycles a matched read may wait for its forward
+) (
+    // Assertions read only some fields of the structs and vectors they are given
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input qdc_wr_install_t                fe_wq_install_i,
+    input logic                           wq_fe_install_ready_o,
+    input qdc_rd_install_t                fe_rq_install_i,
+    input qdc_wdb_rd_t                    phy_wq_wdb_rd_i,
+    input qdc_fwd_t                       wq_rb_fwd_o,
+    input logic                           rb_wq_fwd_ready_i,
+    input qdc_wq_release_t                wq_fe_release_o,
+    input logic            [WQ_DEPTH-1:0] valid_q,
+    input logic            [WQ_DEPTH-1:0] newest_q,
+    input logic            [WQ_DEPTH-1:0] locked_q,
+    input logic            [WQ_DEPTH-1:0] wr_sent_q,
+    input logic            [WQ_DEPTH-1:0] buf_read_q,
+    input logic            [WQ_DEPTH-1:0] fill_busy_q,
+    input logic            [WQ_DEPTH-1:0] fill_done_q,
+    input logic            [WQ_DEPTH-1:0] pred_valid_q,
+    input logic            [WQ_DEPTH-1:0] full_q,
+    input logic            [RQ_DEPTH-1:0] wait_q               [WQ_DEPTH],
+    input logic            [WQ_DEPTH-1:0] sched_valid_q,
+    input logic                           install,
+    input logic                           install_alloc,
+    input logic            [WQ_DEPTH-1:0] install_match,
+    input logic            [WQ_DEPTH-1:0] lookup_match,
+    input logic            [WQ_DEPTH-1:0] merge_onehot,
+    input logic            [WQ_DEPTH-1:0] alloc_onehot,
+    input logic                           alloc_valid_q,
+    input logic            [WQ_DEPTH-1:0] lock_onehot,
+    input logic            [WQ_DEPTH-1:0] wr_issue_onehot,
+    input logic            [WQ_DEPTH-1:0] buf_read_onehot,
+    input logic            [WQ_DEPTH-1:0] fill_load_onehot,
+    input logic            [WQ_DEPTH-1:0] fill_return_onehot,
+    input logic            [WQ_DEPTH-1:0] fill_abort_onehot,
+    input logic            [WQ_DEPTH-1:0] free_onehot,
+    input logic            [WQ_DEPTH-1:0] entry_pinned,
+    input logic                           fill_req_valid,
+    input logic                           fill_take,
+    input logic                           buf_stage_valid,
+    input logic            [WQ_IDX_W-1:0] buf_stage_idx,
+    input logic                           fwd_rd_en
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The reset clears the shadow flops and also disables the properties
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
+
+  // ALLOCATION AND FREE
+  a_alloc_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_onehot & valid_q) == '0);
+
+  a_alloc_has_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install_alloc |-> alloc_valid_q && $onehot(
+      alloc_onehot & HOST_MASK
+  ));
+
+  a_host_entries_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & ~HOST_MASK) == '0);
+
+  a_one_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(free_onehot));
+
+  a_free_after_data_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (free_onehot & ~(valid_q & buf_read_q & ~entry_pinned)) == '0);
+
+  a_release_matches_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_fe_release_o.free_valid == $past(
+      |free_onehot
+  ));
+
+  a_count_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= WQ_HOST);
+
+  // INSTALL
+  a_install_only_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    install |-> fe_wq_install_i.valid && wq_fe_install_ready_o);
+
+  a_install_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fe_wq_install_i.valid && !wq_fe_install_ready_o) |=> $stable(
+      fe_wq_install_i
+  ));
+
+  a_one_newest_per_line :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      install_match
+  ) && $onehot0(
+      lookup_match
+  ));
+
+  a_locked_never_merges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_onehot & locked_q) == '0);
+
+  a_merge_into_newest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (merge_onehot & ~(valid_q & newest_q)) == '0);
+
+  // FILL
+  a_fill_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_load_onehot & (fill_busy_q | fill_done_q | ~valid_q)) == '0);
+
+  a_fill_returns_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((fill_return_onehot | fill_abort_onehot) & ~fill_busy_q) == '0);
+
+  a_fill_return_or_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_return_onehot & fill_abort_onehot) == '0);
+
+  a_fill_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fill_req_valid && !fill_take) |=> fill_req_valid);
+
+  // WR AND DATA READ
+  a_lock_live_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lock_onehot & ~(valid_q & ~wr_sent_q)) == '0);
+
+  a_wr_issue_locked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_issue_onehot & ~(valid_q & locked_q & ~wr_sent_q)) == '0);
+
+  a_wr_issue_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_issue_onehot & (pred_valid_q | fill_busy_q | ~(full_q | fill_done_q))) == '0);
+
+  a_buf_read_after_wr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (buf_read_onehot & ~(valid_q & wr_sent_q & ~buf_read_q)) == '0);
+
+  a_wr_read_not_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (phy_wq_wdb_rd_i.valid && buf_stage_valid) |-> (phy_wq_wdb_rd_i.idx != buf_stage_idx));
+
+  a_forward_read_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_rd_en |-> !phy_wq_wdb_rd_i.valid);
+
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : gen_entry
+    a_wr_issue_no_wait :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_issue_onehot[e] |-> (wait_q[e] == '0));
+
+    a_export_ready :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_valid_q[e] |-> valid_q[e] && !wr_sent_q[e] && !pred_valid_q[e] && (wait_q[e] == '0));
+  end
+
+  // FORWARD SHADOW
+  // Reads matched at lookup are tracked here from the ports alone, to check that each is
+  // forwarded once, in lookup order per entry, within FWD_BOUND cycles.
+  logic [RQ_DEPTH-1:0] shadow_pending_q;
+  logic [RQ_DEPTH-1:0] shadow_older_q   [RQ_DEPTH];
+  logic [WQ_DEPTH-1:0] shadow_entry_q   [RQ_DEPTH];
+  logic [        31:0] shadow_age_q     [RQ_DEPTH];
+  logic                lookup_hit;
+  logic                fwd_done;
+
+  assign lookup_hit = fe_rq_install_i.valid && (lookup_match != '0);
+  assign fwd_done   = wq_rb_fwd_o.valid && rb_wq_fwd_ready_i;
+
+  for (genvar r = 0; r < RQ_DEPTH; r++) begin : gen_shadow
+    logic [RQ_DEPTH-1:0] same_entry;
+    always_comb begin
+      for (int k = 0; k < RQ_DEPTH; k++) begin
+        same_entry[k] = shadow_pending_q[k] && ((shadow_entry_q[k] & lookup_match) != '0)
+            && !(fwd_done && (wq_rb_fwd_o.idx == RQ_IDX_W'(k)));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        shadow_pending_q[r] <= 1'b0;
+        shadow_older_q[r]   <= '0;
+        shadow_entry_q[r]   <= '0;
+        shadow_age_q[r]     <= '0;
+      end else if (lookup_hit && (fe_rq_install_i.idx == RQ_IDX_W'(r))) begin
+        shadow_pending_q[r] <= 1'b1;
+        shadow_older_q[r]   <= same_entry;
+        shadow_entry_q[r]   <= lookup_match;
+        shadow_age_q[r]     <= '0;
+      end else begin
+        if (fwd_done) begin
+          shadow_older_q[r][wq_rb_fwd_o.idx] <= 1'b0;
+        end
+        if (fwd_done && (wq_rb_fwd_o.idx == RQ_IDX_W'(r))) begin
+          shadow_pending_q[r] <= 1'b0;
+        end else if (shadow_pending_q[r]) begin
+          shadow_age_q[r] <= shadow_age_q[r] + 1;
+        end
+      end
+    end
+
+    a_forward_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shadow_pending_q[r] |-> (shadow_age_q[r] < FWD_BOUND));
+
+    a_pinned_while_waiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      shadow_pending_q[r] |-> ((shadow_entry_q[r] & ~entry_pinned) == '0));
+  end
+
+  a_forward_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_done |-> shadow_pending_q[wq_rb_fwd_o.idx]);
+
+  a_forward_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fwd_done |-> ((shadow_older_q[wq_rb_fwd_o.idx] & shadow_pending_q) == '0))
+  else
+    $error(
+        "read %0d forwarded before %h",
+        wq_rb_fwd_o.idx,
+        shadow_older_q[wq_rb_fwd_o.idx] & shadow_pending_q
+    );
+
+  a_forward_entry_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wq_rb_fwd_o.valid |-> ((shadow_entry_q[wq_rb_fwd_o.idx] & ~(full_q | fill_done_q)) == '0));
+
+  a_lookup_not_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_rq_install_i.valid |-> !shadow_pending_q[fe_rq_install_i.idx]);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,244 @@
+// Read queue with host and internal fill entries, exported to the scheduler.
+module qdc_read_queue
+  import qdc_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  qdc_rd_install_t                 fe_rq_install_i,
+    input  qdc_wq_lookup_t                  wq_rq_lookup_i,
+    input  qdc_fill_req_t                   wq_rq_fill_req_i,
+    output logic                            rq_wq_fill_ready_o,
+    input  qdc_issue_t                      tc_issue_i                [NUM_LANE],
+    input  qdc_bank_state_t                 tc_bank_state_i           [NUM_BANK],
+    input  logic                            phy_fatal_i,
+    output qdc_sched_entry_t                rq_sched_entry_o          [RQ_DEPTH],
+    output logic             [RQ_DEPTH-1:0] rq_sched_older_same_part_o[RQ_DEPTH],
+    output logic             [RQ_DEPTH-1:0] rq_wq_pending_o,
+    output qdc_dram_addr_t                  rq_wq_addr_o              [RQ_DEPTH],
+    output qdc_rd_cpl_t                     rq_rb_cpl_o,
+    output qdc_fill_abort_t                 rq_wq_fill_abort_o
+);
+
+  localparam logic [RQ_DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {RQ_HOST{1'b1}}};
+
+  qdc_fill_abort_t                fill_abort_q;
+
+  // ENTRY STATE
+  logic            [RQ_DEPTH-1:0] valid_q;
+  logic            [RQ_DEPTH-1:0] valid_d;
+  logic            [RQ_DEPTH-1:0] lookup_wait_q;  // host read whose lookup result is due
+  logic            [RQ_DEPTH-1:0] lookup_wait_d;
+  logic            [RQ_DEPTH-1:0] candidate_q;  // wants its RD
+  logic            [RQ_DEPTH-1:0] candidate_d;
+  logic            [RQ_DEPTH-1:0] pending_q;
+  logic            [RQ_DEPTH-1:0] pending_d;
+  qdc_dram_addr_t                 addr_q                                                 [RQ_DEPTH];
+  logic            [  PART_W-1:0] part_q                                                 [RQ_DEPTH];
+  qdc_rd_tag_t                    tag_q                                                  [RQ_DEPTH];
+  logic            [RQ_DEPTH-1:0] hit;
+
+  // EVENTS
+  logic            [RQ_DEPTH-1:0] install_onehot;
+  logic            [RQ_DEPTH-1:0] fill_onehot;
+  logic            [RQ_DEPTH-1:0] lookup_onehot;
+  logic            [RQ_DEPTH-1:0] rd_issue_onehot;
+  logic            [RQ_DEPTH-1:0] complete_onehot;
+  logic            [RQ_DEPTH-1:0] abort_onehot;
+  logic                           fill_accept;
+  logic            [RQ_IDX_W-1:0] fill_idx;
+  logic                           fill_ready_q;
+
+  // FATAL DRAIN
+  logic            [RQ_DEPTH-1:0] complete_request;
+  logic            [RQ_DEPTH-1:0] complete_oldest;
+  logic                           complete_valid;
+  logic            [RQ_IDX_W-1:0] complete_idx;
+  logic                           abort_valid;
+  logic            [RQ_IDX_W-1:0] abort_idx;
+  qdc_rd_cpl_t                    rb_cpl_q;
+
+  // INTERNAL INDEX ALLOCATION
+  always_comb begin
+    fill_idx = RQ_IDX_W'(RQ_HOST);
+    for (int k = RQ_INTERNAL - 1; k >= 0; k--) begin
+      if (!valid_q[RQ_HOST+k]) begin
+        fill_idx = RQ_IDX_W'(RQ_HOST + k);
+      end
+    end
+  end
+
+  assign fill_accept = wq_rq_fill_req_i.valid && fill_ready_q;
+
+  // EVENT DECODE
+  always_comb begin
+    install_onehot  = '0;
+    fill_onehot     = '0;
+    lookup_onehot   = '0;
+    rd_issue_onehot = '0;
+    if (fe_rq_install_i.valid) begin
+      install_onehot[fe_rq_install_i.idx] = 1'b1;
+    end
+    if (fill_accept) begin
+      fill_onehot[fill_idx] = 1'b1;
+    end
+    if (wq_rq_lookup_i.valid) begin
+      lookup_onehot[wq_rq_lookup_i.idx] = 1'b1;
+    end
+    if (tc_issue_i[LANE_COL].valid && (tc_issue_i[LANE_COL].cmd == CMD_RD)) begin
+      rd_issue_onehot[tc_issue_i[LANE_COL].idx] = 1'b1;
+    end
+  end
+
+  // FATAL DRAIN PICKS
+  // Reads still without their RD complete here one per cycle, the oldest first. An RD on
+  // tc_issue in the first fatal cycle left before the error and is answered by the PHY drain.
+  assign complete_request = valid_q & candidate_q & HOST_MASK & ~rd_issue_onehot
+      & {RQ_DEPTH{phy_fatal_i}};
+
+  always_comb begin
+    complete_valid = |complete_request;
+    complete_idx   = '0;
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      if (complete_oldest[e]) begin
+        complete_idx |= RQ_IDX_W'(e);
+      end
+    end
+    complete_onehot = complete_oldest;
+  end
+
+  always_comb begin
+    abort_valid  = 1'b0;
+    abort_idx    = '0;
+    abort_onehot = '0;
+    for (int k = RQ_INTERNAL - 1; k >= 0; k--) begin
+      if (phy_fatal_i && valid_q[RQ_HOST+k] && candidate_q[RQ_HOST+k]
+          && !rd_issue_onehot[RQ_HOST+k]) begin
+        abort_valid = 1'b1;
+        abort_idx   = RQ_IDX_W'(RQ_HOST + k);
+      end
+    end
+    if (abort_valid) begin
+      abort_onehot[abort_idx] = 1'b1;
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    logic [RQ_DEPTH-1:0] retire;
+    logic [RQ_DEPTH-1:0] forwarded;
+    forwarded = wq_rq_lookup_i.forwarded ? lookup_onehot : '0;
+    retire = rd_issue_onehot | complete_onehot | abort_onehot | forwarded;
+
+    valid_d = (valid_q & ~retire) | install_onehot | fill_onehot;
+    lookup_wait_d = (lookup_wait_q & ~lookup_onehot) | install_onehot;
+    candidate_d = (candidate_q & ~retire) | (lookup_onehot & lookup_wait_q & ~forwarded)
+        | fill_onehot;
+    pending_d = (pending_q & ~retire) | install_onehot;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q       <= '0;
+      lookup_wait_q <= '0;
+      candidate_q   <= '0;
+      pending_q     <= '0;
+      fill_ready_q  <= 1'b0;
+    end else begin
+      valid_q       <= valid_d;
+      lookup_wait_q <= lookup_wait_d;
+      candidate_q   <= candidate_d;
+      pending_q     <= pending_d;
+      fill_ready_q  <= ~&valid_d[RQ_DEPTH-1:RQ_HOST];
+    end
+  end
+
+  // ENTRY TAGS
+  for (genvar e = 0; e < RQ_DEPTH; e++) begin : gen_tag
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        addr_q[e] <= '0;
+        part_q[e] <= '0;
+        tag_q[e]  <= '0;
+      end else if (install_onehot[e]) begin
+        addr_q[e] <= fe_rq_install_i.addr;
+        part_q[e] <= fe_rq_install_i.part;
+        tag_q[e]  <= '{kind: RTAG_HOST, idx: RQ_IDX_W'(e)};
+      end else if (fill_onehot[e]) begin
+        addr_q[e] <= wq_rq_fill_req_i.addr;
+        part_q[e] <= wq_rq_fill_req_i.part;
+        tag_q[e]  <= '{kind: RTAG_FILL, idx: wq_rq_fill_req_i.wq_idx};
+      end
+    end
+  end
+
+  // ROW HIT
+  qdc_row_hit #(
+      .DEPTH(RQ_DEPTH)
+  ) u_row_hit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tc_issue_i        (tc_issue_i),
+      .tc_bank_state_i   (tc_bank_state_i),
+      .load_i            (install_onehot),
+      .load_addr_i       (fe_rq_install_i.addr),
+      .load_second_i     (fill_onehot),
+      .load_second_addr_i(wq_rq_fill_req_i.addr),
+      .entry_addr_i      (addr_q),
+      .hit_o             (hit)
+  );
+
+  // AGE
+  // A host install and a fill install of one cycle are ordered host first.
+  qdc_age_matrix #(
+      .DEPTH(RQ_DEPTH)
+  ) u_age_matrix (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (valid_q),
+      .part_i           (part_q),
+      .first_alloc_i    (fe_rq_install_i.valid),
+      .first_idx_i      (fe_rq_install_i.idx),
+      .first_part_i     (fe_rq_install_i.part),
+      .second_alloc_i   (fill_accept),
+      .second_idx_i     (fill_idx),
+      .second_part_i    (wq_rq_fill_req_i.part),
+      .request_i        (complete_request),
+      .oldest_o         (complete_oldest),
+      .older_same_part_o(rq_sched_older_same_part_o)
+  );
+
+  // DRAIN OUTPUTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rb_cpl_q     <= '0;
+      fill_abort_q <= '0;
+    end else begin
+      rb_cpl_q.valid      <= complete_valid;
+      rb_cpl_q.idx        <= complete_idx;
+      fill_abort_q.valid  <= abort_valid;
+      fill_abort_q.wq_idx <= tag_q[abort_idx].idx;
+    end
+  end
+
+  // EXPORTS
+  always_comb begin
+    for (int e = 0; e < RQ_DEPTH; e++) begin
+      rq_sched_entry_o[e] = '{
+          valid: candidate_q[e],
+          hit: hit[e],
+          bank: bank_of(addr_q[e]),
+          row: addr_q[e].row,
+          col: addr_q[e].col,
+          part: part_q[e],
+          tag: tag_q[e]
+      };
+    end
+  end
+
+  assign rq_wq_pending_o    = pending_q;
+  assign rq_wq_addr_o       = addr_q;
+  assign rq_wq_fill_ready_o = fill_ready_q;
+  assign rq_rb_cpl_o        = rb_cpl_q;
+  assign rq_wq_fill_abort_o = fill_abort_q;
+
+endmodule
