@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants (deliberate test bugs) against the unit and top-level tests.
+
+draw: picks lines with shuf from the RTL of each unit, half in control logic, and appends rows to
+      mutants/table.tsv. Existing rows are never rewritten.
+run:  applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
+      the copy, and fails when a mutant survives without a waiver.
+"""
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+import zlib
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "mutants" / "table.tsv"
+UNITS = ROOT / "mutants" / "units.tsv"
+BUILD = ROOT / "build" / "mutants"
+FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+
+# Fixed operator list: (name, pattern, replacement). The first match on the line is replaced.
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<=!])<(?![<=])", "<="),
+    ("gt-to-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("plus-to-minus", r"(?<=\S) \+ (?=\S)", " - "),
+    ("minus-to-plus", r"(?<=\S) - (?=\S)", " + "),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("bitand-to-or", r"(?<=[\w)\]]) & (?=[\w(~!])", " | "),
+    ("bitor-to-and", r"(?<=[\w)\]]) \| (?=[\w(~!])", " & "),
+]
+CONTROL_WORDS = re.compile(r"\b(if|case|valid|ready|state|enable|_en\b|pending|busy|lock|pin|full|empty|count)")
+
+
+def unit_files():
+    units = {}
+    with open(UNITS) as handle:
+        for row in csv.DictReader(handle, delimiter="\t"):
+            units[row["unit"]] = row
+    return units
+
+
+def candidate_lines(files):
+    found = []
+    for name in files.split():
+        path = ROOT / "rtl" / name
+        in_comment_block = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            if stripped.startswith("/*"):
+                in_comment_block = True
+            if in_comment_block:
+                in_comment_block = "*/" not in stripped
+                continue
+            if not stripped or stripped.startswith("//") or stripped.startswith("assert") or "$" in stripped:
+                continue
+            code = stripped.split("//")[0]
+            if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|end|begin|for)\b", code):
+                continue
+            # Reset branches and loop bounds give faults that every test or the compiler finds at once.
+            if re.search(r"if \(!?p?rst_ni\)", code):
+                continue
+            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                kind = "control" if CONTROL_WORDS.search(code) else "data"
+                found.append((name, number, kind))
+    return found
+
+
+def shuf(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    listing = "\n".join(f"{name}:{number}:{kind}" for name, number, kind in items) + "\n"
+    seeded = subprocess.run(
+        ["bash", "-c", f"shuf -n {count} --random-source=<(yes {seed})"],
+        input=listing, capture_output=True, text=True, check=True)
+    picked = []
+    for line in seeded.stdout.split():
+        name, number, kind = line.split(":")
+        picked.append((name, int(number), kind))
+    return picked
+
+
+def mutate(text, salt):
+    applicable = [op for op in OPERATORS if re.search(op[1], text.split("//")[0])]
+    if not applicable:
+        return None
+    name, pattern, replacement = applicable[zlib.crc32(f"{salt}{text}".encode()) % len(applicable)]
+    code, _, comment = text.partition("//")
+    new_code = re.sub(pattern, replacement, code, count=1)
+    return name, new_code + (("//" + comment) if comment else "")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    TABLE.parent.mkdir(exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    units = unit_files()
+    share = max(1, args.count // len(units))
+    next_id = len(rows) + 1
+    added = []
+    for unit, info in units.items():
+        lines = [item for item in candidate_lines(info["files"]) if (item[0], item[1]) not in taken]
+        control = [item for item in lines if item[2] == "control"]
+        data = [item for item in lines if item[2] == "data"]
+        half = share // 2
+        chosen = shuf(control, share - half, args.seed) + shuf(data, half, args.seed)
+        for name, number, kind in chosen:
+            old = (ROOT / "rtl" / name).read_text().splitlines()[number - 1]
+            result = mutate(old, args.seed)
+            if result is None:
+                continue
+            _, new = result
+            added.append({"id": f"M{next_id:02d}", "unit": unit, "file": name, "line": str(number),
+                          "class": kind, "old": old.strip(), "new": new.strip(), "test": info["test"],
+                          "waiver": ""})
+            next_id += 1
+            if len(added) >= args.count:
+                break
+    write_table(rows + added)
+    print(f"drew {len(added)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+def run_one(row, timeout):
+    """Returns one of: killed, survived, waived, not built, time-out, line gone."""
+    work = BUILD / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    target = work / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return "line gone"
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    filelist = work / "rtl" / "qdc_ddrc.f"
+    filelist.write_text("".join(str(work / item.strip()) + "\n"
+                                for item in (ROOT / "rtl" / "qdc_ddrc.f").read_text().splitlines()
+                                if item.strip()))
+    env = dict(os.environ, QDC_RTL_DIR=str(work / "rtl"), QDC_BUILD_DIR=str(work / "sim"),
+               QDC_FILELIST=str(filelist))
+    try:
+        result = subprocess.run(["bash", "-c", row["test"]], cwd=ROOT, env=env,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    output = result.stdout + result.stderr
+    (work / "test.log").write_text(output)
+    # Verilator ends a failed compile with "Exiting due to"; a failed assertion at run time is a kill.
+    if "Exiting due to" in output:
+        return "not built"
+    if result.returncode != 0:
+        return "killed"
+    return "waived" if row["waiver"] else "survived"
+
+
+def run(args):
+    rows = read_table()
+    units = unit_files()
+    enabled = {unit for unit, info in units.items() if info["enabled"] == "yes"}
+    chosen = [row for row in rows
+              if row["unit"] in enabled and (not args.only or row["id"] in args.only)]
+    skipped = [row["id"] for row in rows if row["unit"] not in enabled]
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), chosen)
+        for row, outcome in outcomes:
+            counts[outcome] = counts.get(outcome, 0) + 1
+            note = f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})" if outcome != "killed" else ""
+            waiver = f": {row['waiver']}" if outcome == "waived" else ""
+            print(f"{row['id']} {row['unit']} {outcome}{waiver}{note}")
+    if skipped:
+        print(f"not run, unit tests not yet in CI: {' '.join(skipped)}")
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"mutants: {summary or 'none run'}")
+    failed = sum(count for outcome, count in counts.items() if outcome not in ("killed", "waived"))
+    return 1 if failed or not chosen else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", default="1")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--only", nargs="*")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
