@@ -478,6 +478,25 @@ async def run_refresh(dut, cycles, rng, busy=0.5):
 
 
 @cocotb.test()
+async def test_refresh_init_done_low_from_reset(dut):
+    """INIT_DONE stays low in reset, after it with enable low, and after enable until both PREabs."""
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    dut.rst_ni.value = 0
+    dut.cfg_enable_i.value = 0
+    dut.tc_issue_flat_i.value = 0
+    for _ in range(3):
+        await FallingEdge(dut.clk_i)
+        assert dut.init_done_o.value == 0, "init done during reset"
+    await reset(dut, enable=0)
+    for _ in range(5):
+        assert dut.init_done_o.value == 0, "init done with enable low"
+        await FallingEdge(dut.clk_i)
+    dut.cfg_enable_i.value = 1
+    log, blocks, init_done = await run_refresh(dut, 60, random.Random(7), busy=0.0)
+    assert init_done is not None and len(log) >= 2 and init_done > log[1][0]
+
+
+@cocotb.test()
 async def test_refresh_init_and_interval(dut):
     """tRC wait, PREab per rank, init done, then PREab/REFab per rank every tREFI."""
     t_refi = 800  # 100 cycles

@@ -80,9 +80,10 @@ def test_ram_unit():
     ]
     failures = []
     for name, defines, parameters in builds:
-        sources = [root / "rtl" / "qdc_ram_1r1w.sv"]
+        rtl = Path(os.environ.get("QDC_RTL_DIR", root / "rtl"))
+        sources = [rtl / "qdc_ram_1r1w.sv"]
         if defines:
-            sources.append(root / "rtl" / "asap7" / "fakeregfile_64x64.sv")
+            sources.append(rtl / "asap7" / "fakeregfile_64x64.sv")
         runner = get_runner("verilator")
         build_dir = build_root / ("ram_" + name)
         runner.build(

@@ -1,0 +1,363 @@
+import random
+
+import pytest
+
+from . import ecc_ref
+from .device_model import (
+    CMD_ACT,
+    CMD_PRE,
+    CMD_PREAB,
+    CMD_RD,
+    CMD_REFAB,
+    CMD_WR,
+    Command,
+    DeviceModel,
+    DeviceViolation,
+    Timing,
+)
+from .tlm import RESP_OKAY, ModelMismatch, Tlm
+
+# ECC REFERENCE
+
+# g(x) = (x + alpha)(x + alpha^2) = x^2 + 0x06 x + 0x08
+GENERATOR = (0x06, 0x08)
+
+
+def parity_by_division(message):
+    """Check symbols [c1, c0] of m(x) x^2 mod g(x), by long division."""
+    high, low = 0, 0
+    for symbol in message:
+        feedback = symbol ^ high
+        high = low ^ ecc_ref.gf_mul(feedback, GENERATOR[0])
+        low = ecc_ref.gf_mul(feedback, GENERATOR[1])
+    return [high, low]
+
+
+def test_known_codeword():
+    word = ecc_ref.encode_codewords(bytes(range(1, 9)) + bytes(56))[0]
+    assert word == [1, 2, 3, 4, 5, 6, 7, 8, 106, 140]
+    assert parity_by_division(range(1, 9)) == [106, 140]
+    assert ecc_ref.encode_codewords_galois(bytes(range(1, 9)) + bytes(56))[0] == word
+
+
+def test_encoder_matches_galois():
+    rng = random.Random(4)
+    for _ in range(20):
+        line = bytes(rng.randrange(256) for _ in range(64))
+        assert ecc_ref.encode_codewords(line) == ecc_ref.encode_codewords_galois(line)
+
+
+def test_encoder_matches_division():
+    rng = random.Random(3)
+    for _ in range(50):
+        line = bytes(rng.randrange(256) for _ in range(64))
+        for k, word in enumerate(ecc_ref.encode_codewords(line)):
+            assert word[:8] == list(line[8 * k : 8 * k + 8])
+            assert word[8:] == parity_by_division(word[:8])
+            assert ecc_ref.syndromes(word) == (0, 0)
+
+
+def test_layout_of_one_byte():
+    for j in (0, 7, 8, 21, 63):
+        line = bytearray(64)
+        line[j] = 0xAB
+        slices = ecc_ref.device_slices(ecc_ref.encode_line(bytes(line)))
+        k, dev = divmod(j, 8)
+        burst = ecc_ref.encode_line(bytes(line))
+        beat_low = (burst >> (40 * (2 * k))) & 0xFFFFFFFFFF
+        beat_high = (burst >> (40 * (2 * k + 1))) & 0xFFFFFFFFFF
+        assert (beat_low >> (4 * dev)) & 0xF == 0xB
+        assert (beat_high >> (4 * dev)) & 0xF == 0xA
+        assert (slices[dev] >> (8 * k)) & 0xFF == 0xAB
+        assert ecc_ref.line_of_burst(burst) == bytes(line)
+
+
+def test_check_devices_on_cb():
+    line = bytes(range(64))
+    burst = ecc_ref.encode_line(line)
+    words = ecc_ref.encode_codewords(line)
+    beat = burst & 0xFFFFFFFFFF
+    assert (beat >> 32) & 0xF == words[0][8] & 0xF
+    assert (beat >> 36) & 0xF == words[0][9] & 0xF
+
+
+@pytest.mark.parametrize("device", range(10))
+def test_single_device_corrected(device):
+    rng = random.Random(device)
+    line = bytes(rng.randrange(256) for _ in range(64))
+    slices = ecc_ref.device_slices(ecc_ref.encode_line(line))
+    for pattern in (0, (1 << 64) - 1, rng.randrange(1, 1 << 64)):
+        broken = list(slices)
+        broken[device] = pattern if pattern != slices[device] else pattern ^ 1
+        result = ecc_ref.decode_burst(ecc_ref.burst_from_slices(broken))
+        assert result.ce and not result.ue
+        assert result.device == device
+        assert result.data == line
+
+
+def test_two_devices_uncorrectable():
+    rng = random.Random(11)
+    for first in range(10):
+        for second in range(first + 1, 10):
+            line = bytes(rng.randrange(256) for _ in range(64))
+            slices = ecc_ref.device_slices(ecc_ref.encode_line(line))
+            slices[first] ^= rng.randrange(1, 1 << 64)
+            slices[second] ^= rng.randrange(1, 1 << 64)
+            result = ecc_ref.decode_burst(ecc_ref.burst_from_slices(slices))
+            assert result.ue
+
+
+def test_poison_uncorrectable():
+    line = bytes(range(64))
+    burst = ecc_ref.encode_line(line, poison=True)
+    for word in ecc_ref.codewords_from_slices(ecc_ref.device_slices(burst)):
+        s1, s2 = ecc_ref.syndromes(word)
+        assert s1 == 0 and s2 != 0
+    result = ecc_ref.decode_burst(burst)
+    assert result.ue and not result.ce
+
+
+def test_decode_matches_galois():
+    rng = random.Random(5)
+    for _ in range(4):
+        line = bytes(rng.randrange(256) for _ in range(64))
+        slices = ecc_ref.device_slices(ecc_ref.encode_line(line))
+        device = rng.randrange(10)
+        slices[device] ^= rng.randrange(1, 1 << 64)
+        words = ecc_ref.codewords_from_slices(ecc_ref.device_slices(ecc_ref.burst_from_slices(slices)))
+        field, code = ecc_ref.galois_code()
+        for word in words:
+            padded = field([0] * 245 + word)
+            corrected = code.decode(padded, output="codeword")
+            assert list(int(x) for x in corrected[245:253]) == list(line[8 * words.index(word) :][:8])
+        assert ecc_ref.decode_burst(ecc_ref.burst_from_slices(slices)).data == line
+
+
+# DEVICE MODEL
+
+FAST = Timing(t_refi=4000, t_rfc=80, t_rfcsb=40)
+
+
+def command(cycle, slot, code, lane=None, rank=0, bg=0, ba=0, row=0, col=0, ap=0):
+    if lane is None:
+        lane = {CMD_RD: 0, CMD_WR: 0, CMD_ACT: 1, CMD_PRE: 1}.get(code, 3)
+    return Command(cycle, slot, lane, code, rank, bg, ba, row, col << 4, ap)
+
+
+def started_model(timing=FAST, **kwargs):
+    model = DeviceModel(timing, **kwargs)
+    model.step(0, [command(0, 0, CMD_PREAB, rank=0), command(0, 2, CMD_PREAB, rank=1)])
+    return model
+
+
+def idle(model, first, last):
+    for cycle in range(first, last):
+        model.step(cycle, [])
+
+
+def test_legal_write_then_read():
+    model = started_model()
+    idle(model, 1, 10)
+    model.step(10, [command(10, 0, CMD_ACT, row=5)])
+    idle(model, 11, 16)
+    model.step(16, [command(16, 3, CMD_WR, row=5, col=9)])
+    line = bytes(range(64))
+    burst = ecc_ref.encode_line(line)
+    due = 16 + (3 + FAST.cwl) // 8
+    idle(model, 17, due)
+    model.step(due, [], wrdata=((3 + FAST.cwl) % 8, burst))
+    read_cycle = due + 8
+    model.step(read_cycle, [command(read_cycle, 1, CMD_RD, row=5, col=9)])
+    arrival = read_cycle + (1 + FAST.cl) // 8 + FAST.phy_rd_lat
+    for cycle in range(read_cycle + 1, arrival + 2):
+        returned = model.read_burst(cycle)
+        if cycle == arrival:
+            assert returned == burst
+        else:
+            assert returned is None
+        model.step(cycle, [])
+    assert model.stored_burst((0, 0, 0, 5, 9)) == burst
+
+
+def test_trcd_violation():
+    model = started_model()
+    idle(model, 1, 10)
+    model.step(10, [command(10, 0, CMD_ACT, row=5)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(14, [command(14, 0, CMD_RD, row=5)])  # 32 clocks after ACT, tRCD 42
+    assert caught.value.rule == "tRCD"
+
+
+# With the reference timing tFAW equals four tRRD_S and never binds, so these use a longer window.
+WIDE_FAW = Timing(t_refi=4000, t_rfc=80, t_rfcsb=40, t_faw=40)
+
+
+def test_tfaw_violation():
+    model = started_model(WIDE_FAW)
+    for cycle, bg in zip(range(10, 14), range(4)):
+        model.step(cycle, [command(cycle, 0, CMD_ACT, bg=bg)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(14, [command(14, 7, CMD_ACT, bg=4)])  # 39 clocks after the first
+    assert caught.value.rule == "tFAW"
+
+
+def test_tfaw_exact():
+    model = started_model(WIDE_FAW)
+    for cycle, bg in zip(range(10, 14), range(4)):
+        model.step(cycle, [command(cycle, 0, CMD_ACT, bg=bg)])
+    model.step(14, [command(14, 4, CMD_ACT, rank=1, bg=0)])
+    model.step(15, [command(15, 0, CMD_ACT, bg=4)])  # 40 clocks after the first, allowed
+    assert model.rank_switches_in_faw == 2
+
+
+def test_rank_switch_in_faw_counted():
+    model = started_model()
+    idle(model, 1, 10)
+    model.step(10, [command(10, 0, CMD_ACT, rank=0, bg=0), command(10, 2, CMD_ACT, lane=2, rank=1, bg=0)])
+    model.step(11, [command(11, 0, CMD_ACT, rank=0, bg=1), command(11, 2, CMD_ACT, lane=2, rank=1, bg=1)])
+    assert model.rank_switches_in_faw >= 1
+
+
+def test_refresh_deadline_violation():
+    model = started_model()
+    limit = (FAST.postpone_max + 1) * FAST.t_refi // 8
+    with pytest.raises(DeviceViolation) as caught:
+        idle(model, 1, limit + 2)
+    assert caught.value.rule == "refresh_deadline"
+
+
+def test_refresh_keeps_deadline():
+    model = started_model()
+    cycle = 1
+    for _ in range(8):
+        target = cycle + FAST.t_refi // 8
+        idle(model, cycle, target)
+        model.step(target, [command(target, 0, CMD_REFAB, rank=0), command(target, 4, CMD_REFAB, rank=1)])
+        cycle = target + 1
+    assert model.refreshes(0) == 8
+
+
+def test_refresh_needs_closed_bank():
+    model = started_model()
+    idle(model, 1, 10)
+    model.step(10, [command(10, 0, CMD_ACT)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(40, [command(40, 0, CMD_REFAB)])
+    assert caught.value.rule == "refresh_bank_open"
+
+
+def test_command_during_trfc():
+    model = started_model()
+    idle(model, 1, 10)
+    model.step(10, [command(10, 0, CMD_REFAB)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(15, [command(15, 0, CMD_ACT)])
+    assert caught.value.rule == "tRFC"
+
+
+def test_column_to_wrong_row_and_closed_bank():
+    model = started_model()
+    idle(model, 1, 10)
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(10, [command(10, 0, CMD_RD)])
+    assert caught.value.rule == "column_closed_bank"
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, row=3)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(20, [command(20, 0, CMD_RD, row=4)])
+    assert caught.value.rule == "column_wrong_row"
+
+
+def test_auto_precharge_then_act():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, row=3)])
+    model.step(20, [command(20, 0, CMD_RD, row=3, ap=1)])
+    # RDA at clock 160 precharges at max(180, 80 + 84) = 180, so ACT needs 222.
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(27, [command(27, 0, CMD_ACT, row=4)])
+    assert caught.value.rule == "tRP"
+
+
+def test_command_bus_clash():
+    model = started_model()
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(10, [command(10, 3, CMD_ACT, bg=0), command(10, 4, CMD_ACT, lane=2, rank=1)])
+    assert caught.value.rule == "command_bus"
+
+
+def test_rank_to_rank_gap():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, rank=0), command(10, 2, CMD_ACT, lane=2, rank=1)])
+    model.step(20, [command(20, 0, CMD_RD, rank=0)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(21, [command(21, 1, CMD_RD, rank=1)])  # starts 9 clocks later, tRTRS needs 10
+    assert caught.value.rule == "tRTRS"
+
+
+def test_write_data_checks():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT)])
+    model.step(20, [command(20, 0, CMD_WR)])
+    with pytest.raises(DeviceViolation) as caught:
+        idle(model, 21, 30)
+    assert caught.value.rule == "write_data_missing"
+    model = started_model()
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(5, [], wrdata=(0, 0))
+    assert caught.value.rule == "write_data_unexpected"
+
+
+def test_phy_ready_rule():
+    model = started_model()
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(10, [command(10, 0, CMD_ACT)], phy_ready_before=False)
+    assert caught.value.rule == "phy_ready"
+
+
+def test_corruption_and_delay():
+    model = started_model()
+    line = bytes(range(64))
+    burst = ecc_ref.encode_line(line)
+    model.store_burst((0, 0, 0, 0, 0), burst)
+    model.corrupt(3, "stuck", 0)
+    model.delay_read(0, 2)
+    model.step(10, [command(10, 0, CMD_ACT)])
+    model.step(20, [command(20, 0, CMD_RD)])
+    due = 20 + FAST.cl // 8 + FAST.phy_rd_lat
+    for cycle in range(21, due + 2):
+        assert model.read_burst(cycle) is None
+    returned = model.read_burst(due + 2)
+    result = ecc_ref.decode_burst(returned)
+    assert result.ce and result.device == 3 and result.data == line
+
+
+# TRANSACTION-LEVEL MODEL
+
+
+def test_tlm_outcomes():
+    tlm = Tlm()
+    line = 0x40
+    first = bytes([1]) * 64
+    second = bytes([2]) * 32 + bytes([9]) * 32
+    tlm.write_accepted(10, 1, line, first, (1 << 64) - 1, RESP_OKAY)
+    tlm.write_response(12, 1, RESP_OKAY)
+    tlm.write_accepted(13, 2, line, bytes([2]) * 64, (1 << 32) - 1, RESP_OKAY)
+    read = tlm.read_issued(13, 7, line)
+    tlm.read_beat(20, 7, second[:32] + first[32:], RESP_OKAY, 1)
+    assert read.floor == 1
+    late = tlm.read_issued(21, 7, line)
+    with pytest.raises(ModelMismatch):
+        tlm.read_beat(30, 7, first, RESP_OKAY, 1)  # same ID went back in time
+    assert late.floor == 1
+    tlm.write_response(31, 2, RESP_OKAY)
+    with pytest.raises(ModelMismatch):
+        tlm.read_issued(32, 8, line)
+        tlm.read_beat(40, 8, first, RESP_OKAY, 1)  # B before AR: must be in
+
+
+def test_tlm_b_order():
+    tlm = Tlm()
+    tlm.write_accepted(1, 1, 0, bytes(64), 1, RESP_OKAY)
+    tlm.write_accepted(2, 2, 1, bytes(64), 1, RESP_OKAY)
+    with pytest.raises(ModelMismatch):
+        tlm.write_response(5, 2, RESP_OKAY)

@@ -1,0 +1,137 @@
+import fcntl
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+DV = Path(__file__).resolve().parent
+REPO = DV.parent
+BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top"))
+FILELIST = Path(os.environ.get("QDC_FILELIST", REPO / "rtl" / "qdc_ddrc.f"))
+SEED = int(os.environ.get("QDC_SEED", "1"))
+RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
+EXTRA_PLUSARGS = os.environ.get("QDC_PLUSARGS", "").split()
+REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against an existing build, for quick reruns
+TOPLEVEL = "qdc_ddrc"
+
+TESTS = [
+    "test_directed",
+    "test_axi_errors",
+    "test_random_mix",
+    "test_random_same_line_storm",
+    "test_two_merged_partials",
+    "test_core_reset_mid_traffic",
+    "test_apb_reset_mid_traffic",
+    "test_single_device_failures",
+    "test_two_device_failure",
+    "test_poisoned_fill",
+    "test_phy_fatal_late_burst",
+    "test_phy_fatal_missing_burst",
+    "test_rank_switch_in_faw",
+    "test_throughput_random_read",
+    "test_throughput_sequential_read",
+    "test_throughput_read_write",
+]
+
+
+def locate(path, item):
+    """A .f entry relative to the repository root, or else to the list's own folder."""
+    for base in (REPO, path.parent):
+        if (base / item).exists():
+            return str((base / item).resolve())
+    raise FileNotFoundError(f"{item} named in {path} does not exist")
+
+
+def read_filelist(path):
+    sources = []
+    includes = []
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        if line.startswith("+incdir+"):
+            includes.extend(locate(path, item) for item in line[len("+incdir+") :].split("+") if item)
+        elif line.startswith("-f "):
+            nested_sources, nested_includes = read_filelist(Path(locate(path, line[3:].strip())))
+            sources.extend(nested_sources)
+            includes.extend(nested_includes)
+        elif not line.startswith(("-", "+")):
+            sources.append(locate(path, line))
+    return sources, includes
+
+
+def with_checkers(sources):
+    """Adds the bound checker modules when the list leaves them out, so the assertions run."""
+    checkers = sorted(str(path) for path in (REPO / "rtl" / "checkers").glob("*.sv"))
+    listed = set(sources)
+    binds = [path for path in checkers if path.endswith("_bind.sv")]
+    modules = [path for path in checkers if path not in binds]
+    return sources + [path for path in modules + binds if path not in listed]
+
+
+@pytest.fixture(scope="session")
+def sim_build():
+    if not FILELIST.exists():
+        pytest.fail(f"file list {FILELIST} is missing, so the top-level tests cannot run")
+    sources, includes = read_filelist(FILELIST)
+    sources = with_checkers(sources)
+    BUILD.mkdir(parents=True, exist_ok=True)
+
+    # Compile once; pytest-xdist workers wait on the lock and reuse the build.
+    runner = get_runner("verilator")
+    if REUSE and (BUILD / TOPLEVEL).exists():
+        return runner
+    with open(BUILD / ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            includes=includes,
+            hdl_toplevel=TOPLEVEL,
+            build_dir=BUILD,
+            build_args=[
+                "--assert",
+                "--x-assign",
+                "unique",
+                "--x-initial",
+                "unique",
+                "-Wno-fatal",
+                "-O2",
+                "-MAKEFLAGS",
+                "OPT_SLOW=-O0",
+                "--build-jobs",
+                str(os.cpu_count() or 2),
+            ],
+            timescale=("1ns", "1ps"),
+        )
+        fcntl.flock(lock, fcntl.LOCK_UN)
+    return runner
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_top(sim_build, testcase):
+    for path in (DV, DV / "tests"):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    test_dir = BUILD / "runs" / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = sim_build.test(
+        test_module="test_top",
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=testcase,
+        build_dir=BUILD,
+        test_dir=test_dir,
+        seed=SEED,
+        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED + 1}"] + EXTRA_PLUSARGS,
+        extra_env={
+            "QDC_SEED": str(SEED),
+            "QDC_RESULTS": str(BUILD / "results.txt"),
+            "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py",
+        },
+        timescale=("1ns", "1ps"),
+        log_file=test_dir / "sim.log",
+    )
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase} failed, log in {test_dir}"

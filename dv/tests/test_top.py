@@ -1,0 +1,558 @@
+import os
+import random
+from dataclasses import replace
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from qdc_tb import ecc_ref
+from qdc_tb.device_model import CMD_RD, CMD_WR, Timing
+from qdc_tb.env import (
+    BURST_WRAP,
+    INT_PHY_FATAL,
+    INT_POISONED_FILL,
+    INT_UE,
+    REG_CTRL,
+    REG_INT_STATUS,
+    REG_STATUS,
+    REG_TIM_ACT,
+    REG_TIM_CAS,
+    REG_VERSION,
+    STATUS_INIT_DONE,
+    STATUS_PHY_FATAL,
+    VERSION_VALUE,
+    Config,
+    TopEnv,
+    value_of,
+)
+from qdc_tb.tlm import RESP_DECERR, RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm
+
+SEED = int(os.environ.get("QDC_SEED", "1"))
+RESULTS = os.environ.get("QDC_RESULTS")
+
+# Refresh is owed once per tREFI from bring-up, so the throughput windows span at least two refreshes per rank.
+WARMUP_CYCLES = 600
+WINDOW_CYCLES = 3000
+
+
+async def start(dut, config=None, seed=SEED, enable=True):
+    env = TopEnv(dut, config, seed)
+    await env.start()
+    await env.bring_up(enable)
+    return env
+
+
+def random_line(rng):
+    return rng.randbytes(64)
+
+
+def line_addr(line):
+    return line << 6
+
+
+def record(name, value, target):
+    verdict = "PASS" if value >= target else "MISS"
+    text = f"{name} {value:.3f} target {target:.2f} {verdict}"
+    cocotb.log.info("RESULT %s", text)
+    if RESULTS:
+        with open(RESULTS, "a") as handle:
+            handle.write(text + "\n")
+    return value >= target
+
+
+# DIRECTED
+
+
+@cocotb.test()
+async def test_directed(dut):
+    env = await start(dut)
+    rng = random.Random(SEED)
+    config = env.config
+    assert await env.reg_read(REG_VERSION) == VERSION_VALUE
+
+    # Timing registers are locked while enabled, unmapped offsets answer PSLVERR
+    timing_word = await env.reg_read(REG_TIM_ACT)
+    await env.reg_write(REG_TIM_ACT, 0x01020304, error=True)
+    assert await env.reg_read(REG_TIM_ACT) == timing_word
+    await env.reg_write(0xFFC, 1, error=True)
+
+    # Full write, read back, and the burst as stored in the device
+    line = config.encode(1, 5, 2, 0x1234, 17)
+    data = random_line(rng)
+    await env.wait([env.write(line_addr(line), data, wid=3)])
+    read = env.read(line_addr(line), rid=4)
+    await env.wait([read])
+    assert read.data == data
+    await env.cycles(400)
+    key = config.decode(line)
+    assert env.device.stored_burst(key) == ecc_ref.encode_line(data), "stored burst differs from the RS(10,8) layout"
+
+    # Partial write
+    strb = 0x00FF_0000_FFFF_000F
+    patch = random_line(rng)
+    await env.wait([env.write(line_addr(line), patch, strb=strb, wid=3)])
+    expected = env.tlm.newest(line)
+    read = env.read(line_addr(line), rid=4)
+    await env.wait([read])
+    assert read.data == expected
+
+    # All-zero WSTRB has no memory effect
+    write = env.write(line_addr(line), random_line(rng), strb=0, wid=9)
+    await env.wait([write])
+    assert write.responses == [RESP_OKAY]
+    read = env.read(line_addr(line), rid=4)
+    await env.wait([read])
+    assert read.data == expected
+
+    # Line planted in the device decodes through the controller
+    planted = config.encode(0, 3, 1, 0x77, 100)
+    planted_data = random_line(rng)
+    env.device.store_burst(config.decode(planted), ecc_ref.encode_line(planted_data))
+    env.tlm.preload(planted, planted_data)
+    read = env.read(line_addr(planted), rid=5)
+    await env.wait([read])
+    assert read.data == planted_data
+
+    # Unwritten line reads as zeros, the contents the device starts with
+    read = env.read(line_addr(config.encode(1, 7, 3, 0x4321, 5)), rid=6)
+    await env.wait([read])
+    assert read.data == bytes(64)
+    await env.drain()
+
+
+@cocotb.test()
+async def test_axi_errors(dut):
+    # Fourteen row bits put the capacity below the 35-bit address limit, so both DECERR cases show.
+    config = Config(row_bits=14)
+    env = await start(dut, config)
+    rng = random.Random(SEED)
+    good = line_addr(config.encode(0, 1, 1, 3, 4))
+    beyond = config.capacity << 6
+    cases = [
+        ("awlen 3", dict(length=3), RESP_SLVERR),
+        ("awlen 255", dict(length=255), RESP_SLVERR),
+        ("size 5", dict(size=5), RESP_SLVERR),
+        ("wrap burst", dict(burst=BURST_WRAP), RESP_SLVERR),
+        ("unaligned", dict(addr_offset=8), RESP_SLVERR),
+        ("past capacity", dict(addr=beyond), RESP_DECERR),
+        ("last line past capacity", dict(addr=(1 << 35) - 64), RESP_DECERR),
+        ("address bit 39", dict(addr=(1 << 39) | good), RESP_DECERR),
+        ("fixed burst", dict(burst=0), RESP_OKAY),
+    ]
+    columns_before = len(env.device.column_cycles)
+    for name, fields, resp in cases:
+        fields = dict(fields)
+        addr = fields.pop("addr", good) + fields.pop("addr_offset", 0)
+        write = env.write(addr, random_line(rng) if resp != RESP_OKAY else bytes(64), wid=0x21, **fields)
+        read = env.read(addr, rid=0x22, **fields)
+        await env.wait([write, read], limit=3000)
+        assert write.responses == [resp], f"{name}: B {write.responses}"
+        beats = fields.get("length", 0) + 1
+        assert read.responses == [resp] * beats, f"{name}: R {read.responses}"
+        cocotb.log.info("error case %s: %d R beats, B %s", name, beats, write.responses)
+    await env.cycles(300)
+    columns = [c for c in env.device.trace[columns_before:] if c.code in (CMD_RD, CMD_WR)]
+    assert len(columns) <= 2, f"error requests reached the DRAM: {columns}"
+    await env.drain()
+
+
+# RANDOM TRAFFIC
+
+
+async def random_traffic(env, rng, operations, lines, ids=16, write_share=0.4, partial_share=0.3, keep=12):
+    requests = []
+    for _ in range(operations):
+        line = rng.choice(lines)
+        part = rng.randrange(16)
+        if rng.random() < write_share:
+            kind = rng.random()
+            if kind < partial_share:
+                strb = rng.randrange(1, STRB_ALL)
+            elif kind < partial_share + 0.03:
+                strb = 0
+            else:
+                strb = STRB_ALL
+            requests.append(env.write(line_addr(line), random_line(rng), strb=strb, wid=rng.randrange(ids), part=part))
+        else:
+            requests.append(env.read(line_addr(line), rid=rng.randrange(ids), part=part))
+        while len(env.pending_ar) + len(env.pending_aw) > keep:
+            await env.cycles(1)
+    return requests
+
+
+async def read_back(env, lines, rid=0x55):
+    reads = [env.read(line_addr(line), rid=rid) for line in lines]
+    await env.wait(reads)
+    for line, read in zip(lines, reads):
+        assert read.data == env.tlm.newest(line), f"final contents of line {line:#x}"
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 10)
+    env.set_backpressure(r_ready_percent=70, b_ready_percent=60)
+    hot = [env.config.encode(rng.randrange(2), rng.randrange(8), rng.randrange(4), rng.randrange(4), rng.randrange(4))
+           for _ in range(12)]
+    spread = [rng.randrange(env.config.capacity) for _ in range(200)]
+    await random_traffic(env, rng, 900, hot + spread)
+    await env.drain()
+    env.set_backpressure()
+    await read_back(env, sorted(set(hot + spread)))
+    cocotb.log.info("random mix: %d reads, %d writes, %d bursts", env.tlm.completed_reads, env.tlm.completed_writes,
+                    len(env.device.column_cycles))
+
+
+@cocotb.test()
+async def test_random_same_line_storm(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 20)
+    env.set_backpressure(r_ready_percent=50, b_ready_percent=50)
+
+    # Low phy_ready now and then stops command issue without breaking any rule
+    env.phy_ready_low.update(c for c in range(env.cycle + 100, env.cycle + 4000) if rng.random() < 0.05)
+    lines = [env.config.encode(0, 0, 0, 1, 0), env.config.encode(0, 0, 0, 2, 0), env.config.encode(1, 0, 0, 1, 0)]
+    await random_traffic(env, rng, 600, lines, ids=4, write_share=0.5, partial_share=0.6)
+    await env.drain()
+    env.set_backpressure()
+    await read_back(env, lines)
+
+
+@cocotb.test()
+async def test_two_merged_partials(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 30)
+    line = env.config.encode(1, 2, 3, 0x55, 9)
+    base = random_line(rng)
+    await env.wait([env.write(line_addr(line), base, wid=1)])
+    await env.cycles(300)
+
+    # Two partial writes back to back merge into one entry, then a read hits it
+    first = env.write(line_addr(line), random_line(rng), strb=0x0000_0000_FFFF_00FF, wid=1)
+    second = env.write(line_addr(line), random_line(rng), strb=0x0F0F_0000_00FF_FF00, wid=2)
+    early = env.read(line_addr(line), rid=7)
+    await env.wait([first, second])
+    late = env.read(line_addr(line), rid=7)
+    await env.wait([early, late])
+    assert late.data == env.tlm.newest(line)
+
+    # And the same with the first partial write's fill still outstanding
+    other = env.config.encode(0, 6, 0, 0x99, 3)
+    writes = [env.write(line_addr(other), random_line(rng), strb=mask, wid=4)
+              for mask in (0xFF, 0xFF00_0000_0000_0000)]
+    reads = [env.read(line_addr(other), rid=8) for _ in range(3)]
+    await env.wait(writes + reads)
+    read = env.read(line_addr(other), rid=8)
+    await env.wait([read])
+    assert read.data == env.tlm.newest(other)
+    await env.drain()
+
+
+# RESETS
+
+
+@cocotb.test()
+async def test_core_reset_mid_traffic(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 40)
+    lines = [rng.randrange(env.config.capacity // 2) for _ in range(64)]
+    await random_traffic(env, rng, 150, lines, keep=20)
+    await env.cycles(40)
+    await env.core_reset()
+
+    # First cycle after the reset: an AR, an AW and an APB write are presented at once
+    env.tlm = Tlm()
+    fresh = [env.config.capacity // 2 + rng.randrange(env.config.capacity // 2) for _ in range(32)]
+    read = env.read(line_addr(fresh[0]), rid=1, raw=True)
+    write = env.write(line_addr(fresh[1]), random_line(rng), wid=2, raw=True)
+    env._present_read(env.pending_ar.pop())
+    env._present_write(env.pending_aw.pop())
+    result = await env.apb_access(REG_TIM_CAS, True, 44 | 40 << 8 | 78 << 16 | 20 << 24)
+    assert result[0] == 0, "APB write in the first cycle after the core reset got PSLVERR"
+    assert await env.reg_read(REG_TIM_CAS) & 0xFF == 44
+    await env.cycles(50)
+    assert read.record is None and write.record is None, "AXI request accepted before CTRL.ENABLE"
+    assert await env.reg_read(REG_STATUS) & STATUS_INIT_DONE == 0
+
+    env.device.timing = replace(env.device.timing, cl=44)
+    env.config.timing = env.device.timing
+    await env.bring_up()
+    await env.wait([read, write])
+    await random_traffic(env, rng, 200, fresh)
+    await env.drain()
+    await read_back(env, fresh)
+
+
+@cocotb.test()
+async def test_apb_reset_mid_traffic(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 50)
+    lines = [rng.randrange(env.config.capacity) for _ in range(64)]
+    before = await env.reg_read(REG_TIM_ACT)
+    traffic = cocotb.start_soon(random_traffic(env, rng, 300, lines))
+
+    # Reset the APB side in the middle of a read, then access in the first cycle after it ends
+    await env.cycles(100)
+    cut = {"now": False}
+    access = cocotb.start_soon(env.apb_access(REG_STATUS, False, abort=lambda: cut["now"]))
+    for _ in range(3):
+        await RisingEdge(dut.pclk)
+    cut["now"] = True
+    await env.apb_reset()
+    await access
+    result = await env.apb_access(REG_TIM_ACT, False)
+    assert result == (0, before), f"first APB access after APB reset: {result}, expected (0, {before:#x})"
+    result = await env.apb_access(REG_INT_STATUS, True, 0)
+    assert result[0] == 0
+
+    # An odd number of transfers and a second reset, then a write that must land once
+    await env.reg_read(REG_VERSION)
+    await env.apb_reset()
+    result = await env.apb_access(REG_CTRL, False)
+    assert result == (0, 1), f"CTRL after APB reset {result}"
+    await traffic
+    await env.drain()
+    await read_back(env, sorted(set(lines)))
+    assert value_of(dut.rst_ni) == 1
+
+
+# ECC
+
+
+@cocotb.test()
+async def test_single_device_failures(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 60)
+    config = env.config
+    for device in range(10):
+        for mode in ("stuck", "random"):
+            line = config.encode(device & 1, device % 8, device % 4, 0x100 + device, 2 * device + (mode == "stuck"))
+            data = random_line(rng)
+            await env.wait([env.write(line_addr(line), data, wid=device)])
+            await env.cycles(300)
+            key = config.decode(line)
+            env.device.corrupt(device, mode, value=0xFFFF_FFFF_FFFF_FFFF, address=key)
+            read = env.read(line_addr(line), rid=device)
+            await env.wait([read])
+            assert read.responses == [RESP_OKAY], f"device {device} {mode}: {read.responses}"
+            assert read.data == data, f"device {device} {mode}: data not corrected"
+            env.device.clear_corruptions()
+
+    # One device broken on every line
+    env.device.corrupt(4, "random")
+    lines = [rng.randrange(config.capacity) for _ in range(40)]
+    await random_traffic(env, rng, 200, lines)
+    await env.drain()
+    await read_back(env, sorted(set(lines)))
+    env.device.clear_corruptions()
+    assert await env.reg_read(REG_INT_STATUS) & INT_UE == 0
+
+
+@cocotb.test()
+async def test_two_device_failure(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 70)
+    config = env.config
+    pairs = [(0, 1), (3, 8), (8, 9), (2, 7)]
+    for index, (first, second) in enumerate(pairs):
+        line = config.encode(index & 1, index, 1, 0x200 + index, index)
+        data = random_line(rng)
+        await env.wait([env.write(line_addr(line), data, wid=1)])
+        await env.cycles(300)
+        key = config.decode(line)
+        while True:
+            env.device.clear_corruptions()
+            env.device.corrupt(first, "stuck", value=rng.randrange(1 << 64), address=key)
+            env.device.corrupt(second, "stuck", value=rng.randrange(1 << 64), address=key)
+            if ecc_ref.decode_burst(env.device.stored_burst_as_read(key)).ue:
+                break
+        read = env.read(line_addr(line), rid=2, resp={RESP_SLVERR})
+        await env.wait([read])
+        env.device.clear_corruptions()
+        clean = env.read(line_addr(line), rid=2)
+        await env.wait([clean])
+        assert clean.data == data
+    status = await env.reg_read(REG_INT_STATUS)
+    assert status & INT_UE, f"INT_STATUS {status:#x} without UE"
+    assert value_of(dut.irq) == 1
+    await env.reg_write(REG_INT_STATUS, INT_UE)
+    await env.cycles(20)
+    assert await env.reg_read(REG_INT_STATUS) & INT_UE == 0
+
+
+@cocotb.test()
+async def test_poisoned_fill(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 75)
+    config = env.config
+    line = config.encode(1, 4, 2, 0x2AB, 33)
+    key = config.decode(line)
+    await env.wait([env.write(line_addr(line), random_line(rng), wid=1)])
+    await env.cycles(300)
+
+    # A partial write whose fill is uncorrectable leaves the line poisoned
+    env.device.corrupt(2, "stuck", value=0x0123_4567_89AB_CDEF, address=key)
+    env.device.corrupt(6, "stuck", value=0xFEDC_BA98_7654_3210, address=key)
+    assert ecc_ref.decode_burst(env.device.stored_burst_as_read(key)).ue
+    await env.wait([env.write(line_addr(line), random_line(rng), strb=0xFFFF, wid=1)])
+    await env.cycles(400)
+    env.device.clear_corruptions()
+    stored = env.device.stored_burst(key)
+    for word in ecc_ref.codewords_from_slices(ecc_ref.device_slices(stored)):
+        s1, s2 = ecc_ref.syndromes(word)
+        assert s1 == 0 and s2 != 0, "written line does not carry the poison pattern"
+    assert await env.reg_read(REG_INT_STATUS) & INT_POISONED_FILL
+    read = env.read(line_addr(line), rid=2, resp={RESP_SLVERR})
+    await env.wait([read])
+
+    # A partial write does not clear it, a write of every byte does
+    await env.wait([env.write(line_addr(line), random_line(rng), strb=0xFF00, wid=1)])
+    read = env.read(line_addr(line), rid=2, resp={RESP_SLVERR})
+    await env.wait([read])
+    await env.wait([env.write(line_addr(line), random_line(rng), wid=1)])
+    read = env.read(line_addr(line), rid=2)
+    await env.wait([read])
+    await env.cycles(400)
+    read = env.read(line_addr(line), rid=2)
+    await env.wait([read])
+    assert read.data == env.tlm.newest(line)
+    await env.drain()
+
+
+# PHY FATAL
+
+
+async def phy_fatal(dut, drop):
+    env = await start(dut)
+    rng = random.Random(SEED + 80 + int(drop))
+    lines = [rng.randrange(env.config.capacity) for _ in range(200)]
+    for line in lines[:40]:
+        env.write(line_addr(line), random_line(rng), wid=1)
+    await env.drain()
+
+    # One burst of a read stream comes a cycle late, or never
+    reads = []
+    for line in lines[:20]:
+        reads.append(env.read(line_addr(line), rid=rng.randrange(8), resp={RESP_OKAY, RESP_SLVERR}))
+    await env.cycles(30)
+    if drop:
+        env.device.drop_read(3)
+    else:
+        env.device.delay_read(3, 1)
+    for line in lines[20:80]:
+        reads.append(env.read(line_addr(line), rid=rng.randrange(8), resp={RESP_OKAY, RESP_SLVERR}))
+        await env.cycles(1)
+    await env.wait(reads, limit=5000)
+    assert env.device.fault_cycles, "the faulty burst was never issued"
+    fault = env.device.fault_cycles[0]
+
+    # From the missing burst on, every R beat is SLVERR and no command goes out
+    late_okay = [(cycle, resp) for cycle, resp in env.r_beats if cycle > fault + 8 and resp == RESP_OKAY]
+    assert not late_okay, f"R beats with OKAY after the fatal error (due cycle {fault}): {late_okay[:4]}"
+    late_commands = [c for c in env.command_cycles if c > fault + 4]
+    assert not late_commands, f"commands issued after the fatal error: cycles {late_commands[:8]}"
+    status = await env.reg_read(REG_STATUS)
+    assert status & STATUS_PHY_FATAL
+    assert await env.reg_read(REG_INT_STATUS) & INT_PHY_FATAL
+    assert value_of(dut.irq) == 1
+    after = [env.read(line_addr(line), rid=3, resp={RESP_SLVERR}) for line in lines[80:90]]
+    await env.wait(after, limit=3000)
+
+
+@cocotb.test()
+async def test_phy_fatal_late_burst(dut):
+    await phy_fatal(dut, drop=False)
+
+
+@cocotb.test()
+async def test_phy_fatal_missing_burst(dut):
+    await phy_fatal(dut, drop=True)
+
+
+# RANK SWITCHES
+
+
+@cocotb.test()
+async def test_rank_switch_in_faw(dut):
+    # tFAW above four tRRD_S, so that the window binds while the ranks alternate
+    timing = Timing(t_faw=48)
+    env = await start(dut, Config(timing=timing))
+    rng = random.Random(SEED + 90)
+    config = env.config
+    lines = []
+    for index in range(96):
+        rank = index & 1
+        lines.append(config.encode(rank, (index >> 1) % 8, (index >> 4) % 4, 0x300 + index, index % 128))
+    for line in lines:
+        env.write(line_addr(line), random_line(rng), wid=5)
+    await env.drain()
+    await env.cycles(200)
+    reads = [env.read(line_addr(line), rid=rng.randrange(16)) for line in lines]
+    await env.wait(reads)
+    for line, read in zip(lines, reads):
+        assert read.data == env.tlm.newest(line)
+    cocotb.log.info("ACTs with the other rank inside tFAW: %d", env.device.rank_switches_in_faw)
+    assert env.device.rank_switches_in_faw > 10
+
+
+# THROUGHPUT
+
+
+async def measure(env, make_request):
+    """Keep the AXI side saturated and count data-bus bursts in a window after warm-up."""
+    start = env.cycle
+    refreshes_before = sum(env.device.refreshes(rank) for rank in range(2))
+    while env.cycle < start + WARMUP_CYCLES + WINDOW_CYCLES:
+        while len(env.pending_ar) + len(env.pending_aw) < 8:
+            make_request()
+        await env.cycles(1)
+    refreshes = sum(env.device.refreshes(rank) for rank in range(2)) - refreshes_before
+    bursts = env.device.bursts_between(start + WARMUP_CYCLES, start + WARMUP_CYCLES + WINDOW_CYCLES)
+    env.pending_ar.clear()
+    env.pending_aw.clear()
+    await env.drain()
+    return bursts / WINDOW_CYCLES, refreshes
+
+
+@cocotb.test()
+async def test_throughput_random_read(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 100)
+    capacity = env.config.capacity
+    figure, refreshes = await measure(
+        env, lambda: env.read(line_addr(rng.randrange(capacity)), rid=rng.randrange(256), part=rng.randrange(16))
+    )
+    cocotb.log.info("random reads: %d refreshes in the run", refreshes)
+    assert refreshes >= 2, "refresh did not run during the measurement"
+    assert record("random_read", figure, 0.70), f"random 64-byte reads reach {figure:.3f} of peak, target 0.70"
+
+
+@cocotb.test()
+async def test_throughput_sequential_read(dut):
+    env = await start(dut)
+    position = {"line": 0}
+
+    def next_read():
+        # One ID, so the return buffer must stream same-ID reads back to back
+        env.read(line_addr(position["line"]), rid=0, part=0)
+        position["line"] += 1
+
+    figure, refreshes = await measure(env, next_read)
+    assert record("sequential_read", figure, 0.90), f"sequential reads reach {figure:.3f} of peak, target 0.90"
+
+
+@cocotb.test()
+async def test_throughput_read_write(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 110)
+    capacity = env.config.capacity
+
+    def next_request():
+        line = rng.randrange(capacity)
+        if rng.randrange(3) == 2:
+            env.write(line_addr(line), random_line(rng), wid=rng.randrange(256), part=rng.randrange(16))
+        else:
+            env.read(line_addr(line), rid=rng.randrange(256), part=rng.randrange(16))
+
+    figure, refreshes = await measure(env, next_request)
+    assert record("read_write_2_1", figure, 0.60), f"random 2:1 read:write reaches {figure:.3f} of peak, target 0.60"

@@ -1,0 +1,369 @@
+import random
+
+import cocotb
+from cocotb.clock import Clock
+
+import queue_bus as bus
+from queue_bench import Bench
+from queue_model import FULL_MASK
+
+LINE_A = bus.addr(bg=1, ba=2, row=5, col=3)
+LINE_B = bus.addr(rank=1, bg=6, ba=1, row=300, col=77)
+LOW_HALF = (1 << 32) - 1  # byte strobes of bytes 0..31
+HIGH_HALF = FULL_MASK ^ LOW_HALF
+PROGRESS_WAIT = 4  # cycles for a lookup or RD event to reach the exports
+
+
+def pattern(write_id: int) -> int:
+    """A line whose every byte names its write."""
+    return int.from_bytes(bytes([write_id & 0xFF]) * 64, "little")
+
+
+async def bench(dut, seed=1) -> Bench:
+    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
+    tb = Bench(dut, seed)
+    await tb.start()
+    return tb
+
+
+def fill_out(tb: Bench, line: int) -> bool:
+    entry = tb.entry_of(line)
+    return entry is not None and entry.fill == "out"
+
+
+async def until(tb: Bench, condition, limit=30):
+    for _ in range(limit):
+        if condition():
+            return
+        await tb.step()
+    assert condition(), f"cycle {tb.cycle}: condition not reached in {limit} cycles"
+
+
+# BASIC FLOWS
+@cocotb.test()
+async def test_full_write_then_read_forwards(dut):
+    """A read of a line with a full write is forwarded the written line."""
+    tb = await bench(dut)
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step()
+    tb.read(0, LINE_A)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_partial_write_fill_merge(dut):
+    """A partial write fetches its fill, merges it under the inverse mask and writes the whole line."""
+    tb = await bench(dut)
+    tb.model.dram[LINE_A] = pattern(0xA0)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await tb.step()
+    tb.read(0, LINE_A)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded)
+    await tb.drain()
+    assert tb.model.dram[LINE_A] == (pattern(1) & ((1 << 256) - 1)) | (pattern(0xA0) & ~((1 << 256) - 1))
+
+
+@cocotb.test()
+async def test_merge_returns_entry(dut):
+    """Writes to a mergeable entry merge byte by byte and release their reserved entry."""
+    tb = await bench(dut)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await tb.step()
+    tb.write(LINE_A, HIGH_HALF, pattern(2))
+    await tb.step()
+    tb.write(LINE_B, FULL_MASK, pattern(3))
+    await tb.step(3)
+    assert tb.releases["merge"] == 1
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_locked_entry_gets_successor(dut):
+    """After the lock a write takes a new entry that waits for the older WR, a write in the lock cycle merges."""
+    tb = await bench(dut)
+    tb.auto_wdb = False
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step(3)
+    first = tb.entry_of(LINE_A)
+    tb.pick_write(first, drop=True)
+    tb.write(LINE_A, LOW_HALF, pattern(2))  # same cycle as the lock: merges
+    await tb.step()
+    tb.write(LINE_A, HIGH_HALF, pattern(3))  # after the lock: new entry behind the dropped WR
+    await tb.step(4)
+    second = tb.entry_of(LINE_A)
+    assert second is not first and second.pred is first
+    assert second.fill == "idle", "successor asked for its fill before the older WR"
+    tb.pick_write(first)
+    await tb.step(2)
+    tb.wdb_queue.append((tb.cycle + 1, first))
+    tb.auto_wdb = True
+    await tb.drain()
+    assert tb.model.dram[LINE_A] == (pattern(2) & ((1 << 256) - 1)) | (pattern(3) & ~((1 << 256) - 1))
+
+
+# ORDERING CASES FOUND BY THE MODELS
+@cocotb.test()
+async def test_forward_waits_for_older_pending_reads(dut):
+    """A read matching an entry that holds older reads in its wait row is forwarded only after their RDs."""
+    tb = await bench(dut)
+    tb.model.fwd_waits_for_pending = True
+    tb.read(0, LINE_A)
+    await tb.step()
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step()
+    tb.read(1, LINE_A)
+    await tb.step(PROGRESS_WAIT)
+    assert tb.model.forwarded == []
+    tb.pick_read(0)
+    await tb.step(2)
+    await until(tb, lambda: 1 in tb.model.forwarded)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_forwards_oldest_first(dut):
+    """Two reads of one entry are forwarded in lookup order even with a merge in between."""
+    tb = await bench(dut)
+    tb.fwd_ready = 1
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step()
+    tb.write(LINE_A, FULL_MASK, pattern(2))
+    tb.read(0, LINE_A)
+    await tb.step()
+    tb.read(1, LINE_A)
+    tb.write(LINE_A, LOW_HALF, pattern(3))
+    await tb.step()
+    await until(tb, lambda: {0, 1} <= set(tb.model.forwarded))
+    assert tb.model.forwarded.index(0) < tb.model.forwarded.index(1)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_wr_waits_for_older_reads(dut):
+    """A WR waits until every read of its line looked up before its allocation has sent its RD."""
+    tb = await bench(dut)
+    tb.read(0, LINE_A)
+    await tb.step()
+    tb.read(1, LINE_A)
+    await tb.step()
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step()
+    tb.read(2, LINE_A)
+    await tb.step(PROGRESS_WAIT)
+    entry = tb.entry_of(LINE_A)
+    assert entry.wait == {0, 1}
+    tb.pick_read(1)
+    await tb.step(PROGRESS_WAIT)
+    assert entry.state == "merge" and entry.wait == {0}
+    tb.pick_read(0)
+    await tb.step(2)
+    await tb.drain()
+    assert tb.model.forwarded == [2]
+
+
+@cocotb.test()
+async def test_fill_outstanding_holds_wr(dut):
+    """A WR waits for its outstanding fill; the fill is discarded when the mask filled up, error and all."""
+    tb = await bench(dut)
+    tb.auto_fill = False
+    tb.model.dram[LINE_A] = pattern(0xA0)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await until(tb, lambda: fill_out(tb, LINE_A))
+    entry = tb.entry_of(LINE_A)
+    await until(tb, lambda: id(entry) in tb.fill_rq_idx)
+    tb.fill_ue[id(entry)] = True
+    tb.pick_fill(entry)
+    await tb.step()
+    tb.write(LINE_A, HIGH_HALF, pattern(2))
+    await tb.step(3)
+    assert entry.mask == FULL_MASK and entry.fill == "out" and not entry.eligible()
+    tb.auto_fill = True
+    await until(tb, lambda: entry.fill == "done")
+    assert not entry.poison
+    tb.read(0, LINE_A)
+    await tb.step()
+    await tb.drain()
+    assert tb.model.dram[LINE_A] == (pattern(1) & ((1 << 256) - 1)) | (pattern(2) & ~((1 << 256) - 1))
+
+
+@cocotb.test()
+async def test_poisoned_fill(dut):
+    """An uncorrectable fill poisons the entry: forwards carry the error, the WR carries poison."""
+    tb = await bench(dut)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await until(tb, lambda: fill_out(tb, LINE_A))
+    tb.fill_ue[id(tb.entry_of(LINE_A))] = True
+    tb.read(0, LINE_A)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded)
+    await tb.drain()
+    assert LINE_A in tb.model.dram_poison
+
+
+@cocotb.test()
+async def test_poison_kept_by_partial_writes(dut):
+    """A poisoned line stays poisoned when partial writes in separate entries cover it; a full write clears it."""
+    tb = await bench(dut)
+    tb.write(LINE_A, HIGH_HALF, pattern(1))
+    await until(tb, lambda: fill_out(tb, LINE_A))
+    tb.fill_ue[id(tb.entry_of(LINE_A))] = True
+    await tb.drain()
+    tb.write(LINE_A, LOW_HALF, pattern(2))
+    await tb.step()
+    await tb.drain()
+    assert LINE_A in tb.model.dram_poison, "fill of a poisoned line must be uncorrectable"
+    tb.write(LINE_A, FULL_MASK, pattern(3))
+    await tb.step()
+    tb.read(0, LINE_A)
+    await tb.step()
+    await tb.drain()
+    assert LINE_A not in tb.model.dram_poison
+
+
+@cocotb.test()
+async def test_alloc_after_missed_lookup_waits(dut):
+    """An entry allocated in the cycle after a read's miss waits for that read's RD."""
+    tb = await bench(dut)
+    tb.read(0, LINE_A)
+    await tb.step()
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step(PROGRESS_WAIT)
+    entry = tb.entry_of(LINE_A)
+    assert entry.wait == {0}
+    tb.read(1, LINE_A)
+    await tb.step(PROGRESS_WAIT)
+    tb.pick_read(0)
+    await tb.step(2)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_alloc_in_rd_event_cycle(dut):
+    """An entry allocated in the cycle its line's RD event arrives does not wait on that read."""
+    tb = await bench(dut)
+    tb.read(0, LINE_A)
+    await tb.step(3)
+    tb.pick_read(0)
+    await tb.step()
+    tb.write(LINE_A, FULL_MASK, pattern(1))  # same cycle as the RD event
+    await tb.step()
+    entry = tb.entry_of(LINE_A)
+    assert entry.wait == set()
+    tb.read(1, LINE_A)
+    await tb.step()
+    await until(tb, lambda: 1 in tb.model.forwarded)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_alloc_in_wr_event_cycle(dut):
+    """An entry allocated in the cycle the older WR's event arrives has no predecessor."""
+    tb = await bench(dut)
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step(3)
+    tb.pick_write(tb.entry_of(LINE_A))
+    await tb.step()
+    tb.write(LINE_A, LOW_HALF, pattern(2))  # same cycle as the WR event
+    await tb.step()
+    entry = tb.entry_of(LINE_A)
+    assert entry.pred is None
+    tb.read(0, LINE_A)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded)
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_lookup_in_free_cycle(dut):
+    """A lookup in the cycle of the entry's WR data read pins the entry and is forwarded from it."""
+    tb = await bench(dut)
+    tb.auto_wdb = False
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step(3)
+    entry = tb.entry_of(LINE_A)
+    tb.pick_write(entry)
+    await tb.step(3)
+    tb.wdb_queue.append((tb.cycle, entry))
+    tb.read(0, LINE_A)
+    await tb.step()
+    assert entry.state == "drained"
+    tb.write(LINE_B, FULL_MASK, pattern(2))
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded)
+    tb.auto_wdb = True
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_export_drops_after_wr_event(dut):
+    """The WR candidate drops in the cycle after the WR event, so a two-cycle pick mask suffices."""
+    tb = await bench(dut)
+    tb.write(LINE_A, FULL_MASK, pattern(1))
+    await tb.step(3)
+    entry = tb.entry_of(LINE_A)
+    tb.pick_write(entry)
+    await tb.step(2)
+    valid = int(dut.wq_sched_valid_o.value)
+    assert not valid >> entry.idx & 1, "WR still offered two cycles after its pick"
+    await tb.drain()
+
+
+@cocotb.test()
+async def test_install_ready_from_registered_state(dut):
+    """wq_fe_install_ready does not change with the inputs of its own cycle (a fill arriving included)."""
+    tb = await bench(dut)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await tb.step()
+    await until(tb, lambda: fill_out(tb, LINE_A))
+    await until(tb, lambda: bool(tb.dec_queue) or tb.fill_merge_next is not None, limit=40)
+    await until(tb, lambda: tb.fill_merge_next is not None, limit=20)
+    tb.write(LINE_B, FULL_MASK, pattern(2))
+    await tb.drain()
+    assert tb.ready_glitches == 0, \
+        f"ready changed within the cycle: {[item for item in tb.log if item[1] == 'ready changed']}"
+
+
+# RANDOM TRAFFIC
+async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: float, lines: list):
+    tb = await bench(dut, seed=seed)
+    rng = random.Random(seed)
+    strobes = [FULL_MASK, LOW_HALF, HIGH_HALF, 0xFF, FULL_MASK ^ 0xF0]
+    write_id = 1
+    for _ in range(cycles):
+        if rng.random() < write_rate and tb.pending_write is None and tb.credit > 1:
+            tb.write(rng.choice(lines), rng.choice(strobes), pattern(write_id))
+            write_id += 1
+        # a host index comes back only after the R handshake, well after the read left the queues
+        free_reads = [i for i in range(bus.RQ_HOST) if i not in tb.model.reads
+                      or (tb.model.reads[i].done_at is not None and tb.cycle - tb.model.reads[i].done_at > 8)]
+        if rng.random() < read_rate and free_reads:
+            tb.read(rng.choice(free_reads[:8]), rng.choice(lines))
+        if tb.pick_now is None and tb.issue_next is None and rng.random() < 0.5:
+            tb._pick_any()
+            tb.drop_next = rng.random() < 0.2
+        for entry in tb.model.entries:
+            if entry.fill == "out" and id(entry) not in tb.fill_ue and rng.random() < 0.05:
+                tb.fill_ue[id(entry)] = True
+        try:
+            await tb.step()
+        except AssertionError:
+            for item in tb.log[-30:]:
+                dut._log.info("%s", item)
+            raise
+    await tb.drain(limit=600)
+
+
+@cocotb.test()
+async def test_random_mix(dut):
+    """Random reads, writes, picks, drops and fill errors on three lines, checked against the model."""
+    await random_mix(dut, seed=5, cycles=1500, write_rate=0.3, read_rate=0.3,
+                     lines=[LINE_A, LINE_B, bus.addr(bg=1, ba=2, row=5, col=4)])
+
+
+@cocotb.test()
+async def test_random_one_line(dut):
+    """Heavy traffic on one line, where every read meets writes, merges, locks and predecessors."""
+    await random_mix(dut, seed=9, cycles=1500, write_rate=0.5, read_rate=0.4, lines=[LINE_A])
