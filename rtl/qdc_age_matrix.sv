@@ -57,38 +57,52 @@ module qdc_age_matrix
 
   // MATRIX FLOPS
   // A new entry's row is cleared because it is younger than every live entry, and its column
-  // takes the live entries of the cycle.
+  // takes the live entries of the cycle. Rows are updated as whole vectors, the second
+  // allocation's column over the first's over the row clear.
+  logic [DEPTH-1:0] older_next          [DEPTH];
+  logic [DEPTH-1:0] older_same_part_next[DEPTH];
+  logic             matrix_write;
+
+  assign matrix_write = first_alloc_i || second_alloc_i;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      older_next[i] = row_write[i] ? '0 : older_q[i];
+      older_next[i] = (older_next[i] & ~first_onehot) | (first_onehot & {DEPTH{first_column[i]}});
+      older_next[i] = (older_next[i] & ~second_onehot) | (second_onehot & {DEPTH{second_column[i]}});
+
+      older_same_part_next[i] = row_write[i] ? '0 : older_same_part_q[i];
+      older_same_part_next[i] = (older_same_part_next[i] & ~first_onehot)
+          | (first_onehot & {DEPTH{first_column_same_part[i]}});
+      older_same_part_next[i] = (older_same_part_next[i] & ~second_onehot)
+          | (second_onehot & {DEPTH{second_column_same_part[i]}});
+    end
+  end
+
   for (genvar i = 0; i < DEPTH; i++) begin : gen_row
-    for (genvar j = 0; j < DEPTH; j++) begin : gen_bit
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          older_q[i][j] <= 1'b0;
-          older_same_part_q[i][j] <= 1'b0;
-        end else if (second_onehot[j]) begin
-          older_q[i][j] <= second_column[i];
-          older_same_part_q[i][j] <= second_column_same_part[i];
-        end else if (first_onehot[j]) begin
-          older_q[i][j] <= first_column[i];
-          older_same_part_q[i][j] <= first_column_same_part[i];
-        end else if (row_write[i]) begin
-          older_q[i][j] <= 1'b0;
-          older_same_part_q[i][j] <= 1'b0;
-        end
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        older_q[i] <= '0;
+        older_same_part_q[i] <= '0;
+      end else if (matrix_write) begin
+        older_q[i] <= older_next[i];
+        older_same_part_q[i] <= older_same_part_next[i];
       end
     end
   end
 
   // OLDEST REQUESTER
+  // Each requester's row blocks the entries it is older than.
+  logic [DEPTH-1:0] blocked;
+
   always_comb begin
-    for (int j = 0; j < DEPTH; j++) begin
-      logic blocked;
-      blocked = 1'b0;
-      for (int i = 0; i < DEPTH; i++) begin
-        blocked |= older_q[i][j] && request_i[i];
-      end
-      oldest_o[j] = request_i[j] && !blocked;
+    blocked = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      blocked |= request_i[i] ? older_q[i] : '0;
     end
   end
+
+  assign oldest_o = request_i & ~blocked;
 
   assign older_same_part_o = older_same_part_q;
 

@@ -41,21 +41,6 @@ module qdc_sched_select
 
   localparam int unsigned RANK_LSB = BANK_W - RANK_W;
 
-  // Log-depth "two or more bits set" tree.
-  function automatic logic at_least_two(input logic [DEPTH-1:0] bits);
-    logic [DEPTH-1:0] any_set;
-    logic [DEPTH-1:0] two_set;
-    any_set = bits;
-    two_set = '0;
-    for (int step = 1; step < DEPTH; step = step * 2) begin
-      for (int i = 0; i + step < DEPTH; i = i + 2 * step) begin
-        two_set[i] = two_set[i] | two_set[i+step] | (any_set[i] & any_set[i+step]);
-        any_set[i] = any_set[i] | any_set[i+step];
-      end
-    end
-    return two_set[0];
-  endfunction
-
   // PICK MASK
   logic             prev_pick_here;
   logic             prev_issue_here;
@@ -112,68 +97,153 @@ module qdc_sched_select
   end
 
   // OLDEST PER PARTITION
-  // The second oldest column candidate lets S1b step past the pick that S1a could not yet see.
+  // Row i of the age matrix holds the entries that candidate i is older than, so
+  // the candidates' rows are combined as whole vectors rather than read by column.
+  // The second oldest column candidate lets S1b step past the pick that S1a could
+  // not yet see.
+  logic [DEPTH-1:0] col_rows[DEPTH];
+  logic [DEPTH-1:0] pre_rows[DEPTH];
+  logic [DEPTH-1:0] act_rows[NUM_RANK][DEPTH];
+  logic [DEPTH-1:0] in_rank[NUM_RANK];
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      col_rows[i] = col_cand[i] ? older_same_part_i[i] : '0;
+      pre_rows[i] = pre_cand[i] ? older_same_part_i[i] : '0;
+      for (int r = 0; r < NUM_RANK; r++) begin
+        act_rows[r][i] = (act_cand[i] && rank[i] == RANK_W'(r)) ? older_same_part_i[i] : '0;
+        in_rank[r][i]  = rank[i] == RANK_W'(r);
+      end
+    end
+  end
+
+  logic [DEPTH-1:0] col_blocked;
+  logic [DEPTH-1:0] col_blocked_twice;
+  logic [DEPTH-1:0] pre_blocked;
+  logic [DEPTH-1:0] act_blocked;
+  logic [DEPTH-1:0] act_blocked_rank  [NUM_RANK];
+
+  // Only the single-blocker sets are needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DEPTH-1:0] pre_blocked_twice;
+  logic [DEPTH-1:0] act_blocked_twice [NUM_RANK];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qdc_any_two #(
+      .WIDTH(DEPTH),
+      .COUNT(DEPTH)
+  ) u_col_older (
+      .rows_i(col_rows),
+      .any_o (col_blocked),
+      .two_o (col_blocked_twice)
+  );
+
+  qdc_any_two #(
+      .WIDTH(DEPTH),
+      .COUNT(DEPTH)
+  ) u_pre_older (
+      .rows_i(pre_rows),
+      .any_o (pre_blocked),
+      .two_o (pre_blocked_twice)
+  );
+
+  for (genvar r = 0; r < NUM_RANK; r++) begin : gen_act_rank
+    qdc_any_two #(
+        .WIDTH(DEPTH),
+        .COUNT(DEPTH)
+    ) u_act_older (
+        .rows_i(act_rows[r]),
+        .any_o (act_blocked_rank[r]),
+        .two_o (act_blocked_twice[r])
+    );
+  end
+
+  always_comb begin
+    act_blocked = '0;
+    for (int r = 0; r < NUM_RANK; r++) begin
+      act_blocked |= act_blocked_rank[r] & in_rank[r];
+    end
+  end
+
   logic [DEPTH-1:0] col_oldest;
   logic [DEPTH-1:0] col_second;
   logic [DEPTH-1:0] act_oldest;
   logic [DEPTH-1:0] pre_oldest;
 
-  for (genvar j = 0; j < DEPTH; j++) begin : gen_oldest
-    logic [DEPTH-1:0] col_older;
-    logic [DEPTH-1:0] act_older;
-    logic [DEPTH-1:0] pre_older;
-
-    always_comb begin
-      for (int i = 0; i < DEPTH; i++) begin
-        col_older[i] = col_cand[i] && older_same_part_i[i][j];
-        act_older[i] = act_cand[i] && older_same_part_i[i][j] && (rank[i] == rank[j]);
-        pre_older[i] = pre_cand[i] && older_same_part_i[i][j];
-      end
-    end
-
-    assign col_oldest[j] = col_cand[j] && !(|col_older);
-    assign col_second[j] = col_cand[j] && (|col_older) && !at_least_two(col_older);
-    assign act_oldest[j] = act_cand[j] && !(|act_older);
-    assign pre_oldest[j] = pre_cand[j] && !(|pre_older);
-  end
+  assign col_oldest = col_cand & ~col_blocked;
+  assign col_second = col_cand & col_blocked & ~col_blocked_twice;
+  assign act_oldest = act_cand & ~act_blocked;
+  assign pre_oldest = pre_cand & ~pre_blocked;
 
   // PARTITION SUMMARY
+  logic [NUM_PART-1:0] part_rows[DEPTH];
   logic [NUM_PART-1:0] col_has;
   logic [NUM_PART-1:0] col_has_two;
 
-  for (genvar p = 0; p < NUM_PART; p++) begin : gen_part
-    logic [DEPTH-1:0] members;
-
-    always_comb begin
-      for (int j = 0; j < DEPTH; j++) begin
-        members[j] = col_cand[j] && part_onehot[j][p];
-      end
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      part_rows[j] = col_cand[j] ? part_onehot[j] : '0;
     end
-
-    assign col_has[p] = |members;
-    assign col_has_two[p] = at_least_two(members);
   end
 
+  qdc_any_two #(
+      .WIDTH(NUM_PART),
+      .COUNT(DEPTH)
+  ) u_part_count (
+      .rows_i(part_rows),
+      .any_o (col_has),
+      .two_o (col_has_two)
+  );
+
   // BANK SUMMARY
+  logic [NUM_BANK-1:0] hit_valid_rows      [DEPTH];
+  logic [NUM_BANK-1:0] hit_live_rows       [DEPTH];
+  logic [NUM_BANK-1:0] miss_rows           [DEPTH];
   logic [NUM_BANK-1:0] bank_hit_live;
   logic [NUM_BANK-1:0] bank_miss;
   logic [NUM_BANK-1:0] bank_hit_any;
   logic [NUM_BANK-1:0] bank_hit_multi;
 
-  for (genvar b = 0; b < NUM_BANK; b++) begin : gen_bank
-    logic [DEPTH-1:0] in_bank;
+  // Only the single-entry sets are needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANK-1:0] bank_hit_live_multi;
+  logic [NUM_BANK-1:0] bank_miss_multi;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-    always_comb begin
-      for (int j = 0; j < DEPTH; j++) begin
-        in_bank[j] = bank_onehot[j][b];
-      end
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      hit_valid_rows[j] = hit_valid[j] ? bank_onehot[j] : '0;
+      hit_live_rows[j]  = hit_live[j] ? bank_onehot[j] : '0;
+      miss_rows[j]      = miss_live[j] ? bank_onehot[j] : '0;
     end
-
-    assign bank_hit_live[b] = |(hit_live & in_bank);
-    assign bank_miss[b] = |(miss_live & in_bank);
-    assign bank_hit_any[b] = |(hit_valid & in_bank);
-    assign bank_hit_multi[b] = at_least_two(hit_valid & in_bank);
   end
+
+  qdc_any_two #(
+      .WIDTH(NUM_BANK),
+      .COUNT(DEPTH)
+  ) u_bank_hit (
+      .rows_i(hit_valid_rows),
+      .any_o (bank_hit_any),
+      .two_o (bank_hit_multi)
+  );
+
+  qdc_any_two #(
+      .WIDTH(NUM_BANK),
+      .COUNT(DEPTH)
+  ) u_bank_hit_live (
+      .rows_i(hit_live_rows),
+      .any_o (bank_hit_live),
+      .two_o (bank_hit_live_multi)
+  );
+
+  qdc_any_two #(
+      .WIDTH(NUM_BANK),
+      .COUNT(DEPTH)
+  ) u_bank_miss (
+      .rows_i(miss_rows),
+      .any_o (bank_miss),
+      .two_o (bank_miss_multi)
+  );
 
   // DRAIN SUMMARY
   logic host_pending;

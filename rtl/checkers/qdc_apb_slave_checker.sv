@@ -21,20 +21,36 @@ module qdc_apb_slave_checker
     input logic [APB_DATA_W-1:0] apb_regs_wdata_o
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // HANDSHAKE
   a_start_when_linked :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni)
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on)
     start |-> linked_q && alive_q && ready_sync && core_up_sync && !ack_sync && !req_q);
 
   a_req_held_for_answer :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni)
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on)
     (req_q && !ack_sync && !need_low_sync) |=> req_q);
 
   a_req_ends_with_response :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) $fell(req_q) |-> pready_o);
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $fell(
+      req_q
+  ) |-> pready_o);
 
   a_fields_stable_outside_start :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) !start |=> $stable(
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) !start |=> $stable(
       apb_regs_write_o
   ) && $stable(
       apb_regs_addr_o
@@ -44,19 +60,23 @@ module qdc_apb_slave_checker
 
   // LINK
   a_linked_is_alive :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) linked_q |-> alive_q);
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) linked_q |-> alive_q);
 
   a_link_after_down :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) $rose(alive_q) |-> $past(down_sync));
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $rose(
+      alive_q
+  ) |-> $past(
+      down_sync
+  ));
 
   // RESPONSE
   a_pready_one_cycle :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) pready_o |=> !pready_o);
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) pready_o |=> !pready_o);
 
   a_pready_in_transfer :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) pready_o |-> psel_i);
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) pready_o |-> psel_i);
 
   a_slverr_with_pready :
-  assert property (@(posedge pclk_i) disable iff (!prst_ni) pslverr_o |-> pready_o);
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) pslverr_o |-> pready_o);
 
 endmodule

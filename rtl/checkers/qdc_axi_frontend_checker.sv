@@ -45,26 +45,40 @@ module qdc_axi_frontend_checker
     input logic                             wq_fe_install_ready_i
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The reset both clears the shadow flops and disables the properties.
   /* verilator lint_off SYNCASYNCNET */
 
   // MASTER SIDE
   m_ar_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
+  assume property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_arvalid && !s_axi_arready) |=> s_axi_arvalid
         && $stable(
       {s_axi_arid, s_axi_araddr, s_axi_arlen, s_axi_arsize, s_axi_arburst, s_axi_aruser}
   ));
 
   m_aw_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
+  assume property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_awvalid && !s_axi_awready) |=> s_axi_awvalid
         && $stable(
       {s_axi_awid, s_axi_awaddr, s_axi_awlen, s_axi_awsize, s_axi_awburst, s_axi_awuser}
   ));
 
   m_w_held :
-  assume property (@(posedge clk_i) disable iff (!rst_ni)
+  assume property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_wvalid && !s_axi_wready) |=> s_axi_wvalid
         && $stable(
       {s_axi_wdata, s_axi_wstrb, s_axi_wlast}
@@ -72,24 +86,24 @@ module qdc_axi_frontend_checker
 
   // SLAVE SIDE
   a_r_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_rvalid && !s_axi_rready) |=> s_axi_rvalid
         && $stable(
       {s_axi_rid, s_axi_rdata, s_axi_rresp, s_axi_rlast}
   ));
 
   a_b_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_bvalid && !s_axi_bready) |=> s_axi_bvalid && $stable(
       {s_axi_bid, s_axi_bresp}
   ));
 
   a_aw_with_w :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     s_axi_awready |-> s_axi_awvalid && s_axi_wvalid && s_axi_wready);
 
   a_install_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fe_wq_install_o.valid && !wq_fe_install_ready_i) |=> fe_wq_install_o.valid
         && $stable(
       fe_wq_install_o
@@ -97,16 +111,16 @@ module qdc_axi_frontend_checker
 
   // ENABLE
   a_idle_when_disabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !enable |=> !s_axi_arready && !s_axi_awready && rd_part_ready_o == '0 && wr_part_ready_o == '0);
 
   // READY-BIT PROMISE
   a_rd_promise :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_arvalid && rd_part_ready_o[s_axi_aruser]) |-> s_axi_arready);
 
   a_wr_promise :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_awvalid && s_axi_wvalid && wr_part_ready_o[s_axi_awuser]) |-> s_axi_awready);
 
   // FATAL PHY ERROR
@@ -121,7 +135,7 @@ module qdc_axi_frontend_checker
   end
 
   a_fatal_slverr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_rvalid && phy_fatal_i && !r_stalled_q) |-> s_axi_rresp == AXI_RESP_SLVERR);
 
   // B ORDER
@@ -153,14 +167,14 @@ module qdc_axi_frontend_checker
   end
 
   a_b_has_write :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axi_bvalid |-> shadow_count_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) s_axi_bvalid |-> shadow_count_q != '0);
 
   a_b_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_bvalid && s_axi_bready) |-> s_axi_bid == shadow_id_q[shadow_head_q]);
 
   a_b_fifo_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     shadow_count_q <= (SHADOW_W + 1)'(BFIFO_DEPTH));
 
 endmodule

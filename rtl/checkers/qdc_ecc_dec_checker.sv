@@ -10,6 +10,20 @@ module qdc_ecc_dec_checker
     input qdc_dec_out_t dec_out_o
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   localparam int unsigned STAGES = 2;
   localparam int unsigned DEVICE_NONE = 15;
 
@@ -29,22 +43,22 @@ module qdc_ecc_dec_checker
   end
 
   a_two_stage_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_out_o.valid == valid_shadow_q[STAGES-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) dec_out_o.valid == valid_shadow_q[STAGES-1]);
 
   a_phy_error_is_ue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (dec_out_o.valid && error_shadow_q[STAGES-1]) |-> dec_out_o.ue);
 
   a_ce_ue_exclusive :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     dec_out_o.valid |-> !(dec_out_o.ce && dec_out_o.ue));
 
   a_ce_names_device :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (dec_out_o.valid && dec_out_o.ce) |-> (dec_out_o.device < 4'(NUM_DEV)));
 
   a_clean_has_no_syndrome :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (dec_out_o.valid && !dec_out_o.ce && !dec_out_o.ue) |->
         (dec_out_o.syndrome == '0) && (dec_out_o.device == 4'(DEVICE_NONE)));
 

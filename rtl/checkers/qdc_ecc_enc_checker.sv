@@ -10,6 +10,20 @@ module qdc_ecc_enc_checker
     input logic         enc_phy_valid_o
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   localparam int unsigned STAGES = 2;
 
   logic [STAGES-1:0] valid_shadow_q;
@@ -23,7 +37,7 @@ module qdc_ecc_enc_checker
   end
 
   a_two_stage_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enc_phy_valid_o == valid_shadow_q[STAGES-1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) enc_phy_valid_o == valid_shadow_q[STAGES-1]);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

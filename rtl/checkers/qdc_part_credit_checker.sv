@@ -16,6 +16,20 @@ module qdc_part_credit_checker
     input logic [NUM_PART-1:0][QCOUNT_W-1:0] occupancy_q
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The properties are disabled by the reset that the design uses asynchronously.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -40,16 +54,16 @@ module qdc_part_credit_checker
   end
 
   a_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) underflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) underflow == '0);
 
   a_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) overflow == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) overflow == '0);
 
   a_total_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) total <= (QCOUNT_W + PART_W + 1)'(SIZE));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) total <= (QCOUNT_W + PART_W + 1)'(SIZE));
 
   a_ready_needs_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !room_next_i |=> part_ready_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !room_next_i |=> part_ready_o == '0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -22,6 +22,20 @@ module qdc_phy_if_checker
     input logic        [$clog2(EXP_DEPTH):0] expect_count_i
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   localparam int unsigned WDB_LEAD = 3;
   localparam int unsigned CWL_MIN = 32;
   localparam int unsigned CWL_MAX = 72;
@@ -81,68 +95,68 @@ module qdc_phy_if_checker
 
   // CONFIGURATION RANGE
   a_cwl_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     wr_event |-> (cfg_i.tim.cwl >= TCK_W'(CWL_MIN)) && (cfg_i.tim.cwl <= TCK_W'(CWL_MAX)));
 
   // WRITE LAUNCH
   a_launch_collision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_event |-> !launch_valid_q[wr_offset]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) wr_event |-> !launch_valid_q[wr_offset]);
 
   a_wdb_read_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     phy_wq_wdb_rd_o.valid == launch_valid_q[WDB_LEAD]);
 
   a_wdb_read_idx :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     phy_wq_wdb_rd_o.valid |-> (phy_wq_wdb_rd_o.idx == launch_idx_q[WDB_LEAD]));
 
   a_launch_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phy_wrdata_valid_o == launch_valid_q[0]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) phy_wrdata_valid_o == launch_valid_q[0]);
 
   a_launch_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     phy_wrdata_valid_o |-> (phy_wrdata_slot_o == launch_slot_q[0]));
 
   a_launch_has_data :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phy_wrdata_valid_o |-> enc_phy_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) phy_wrdata_valid_o |-> enc_phy_valid_i);
 
   a_data_has_launch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) enc_phy_valid_i |-> phy_wrdata_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) enc_phy_valid_i |-> phy_wrdata_valid_o);
 
   // EXPECTED-READ FIFO
   a_expect_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (expect_push_i && !expect_pop_i) |-> (expect_count_i < ($clog2(
       EXP_DEPTH
   ) + 1)'(EXP_DEPTH)));
 
   a_expect_no_underflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) expect_pop_i |-> (expect_count_i != '0));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) expect_pop_i |-> (expect_count_i != '0));
 
   a_read_horizon :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     rd_event |-> (rd_offset >= 1) && (rd_offset <= RD_HORIZON));
 
   // FATAL ERROR
   a_fatal_on_mismatch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (!phy_fatal_o && (phy_rddata_valid_i != due_q[0])) |=> phy_fatal_o);
 
   a_no_fatal_on_match :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (!phy_fatal_o && (phy_rddata_valid_i == due_q[0])) |=> !phy_fatal_o);
 
   a_fatal_sticky :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) phy_fatal_o |=> phy_fatal_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) phy_fatal_o |=> phy_fatal_o);
 
   a_burst_error_flag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     phy_dec_burst_o.valid |-> (phy_dec_burst_o.phy_error == $past(
       phy_fatal_o
   )));
 
   a_burst_on_arrival :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (!phy_fatal_o && phy_rddata_valid_i && due_q[0]) |=> phy_dec_burst_o.valid);
 
 endmodule

@@ -24,6 +24,20 @@ module qdc_read_queue_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The reset clears the shadow flops and also disables the properties
   /* verilator lint_off SYNCASYNCNET */
 
@@ -37,84 +51,84 @@ module qdc_read_queue_checker
 
   // ALLOCATION
   a_host_install_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rq_install_i.valid |-> (fe_rq_install_i.idx < RQ_IDX_W'(RQ_HOST))
         && !valid_q[fe_rq_install_i.idx]);
 
   a_fill_install_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fill_accept |-> (fill_idx >= RQ_IDX_W'(RQ_HOST)) && !valid_q[fill_idx]);
 
   a_fill_ready_means_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     rq_wq_fill_ready_o |-> !(&valid_q[RQ_DEPTH-1:RQ_HOST]));
 
   // LOOKUP RESULT
   a_lookup_follows_install :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rq_install_i.valid |=> wq_rq_lookup_i.valid && (wq_rq_lookup_i.idx == $past(
       fe_rq_install_i.idx
   )));
 
   a_lookup_only_after_install :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     wq_rq_lookup_i.valid |-> lookup_wait_q[wq_rq_lookup_i.idx]);
 
   a_forwarded_read_leaves :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (wq_rq_lookup_i.valid && wq_rq_lookup_i.forwarded) |=> !valid_q[$past(
       wq_rq_lookup_i.idx
   )]);
 
   // STATE CONSISTENCY
   a_candidate_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (candidate_q & ~valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (candidate_q & ~valid_q) == '0);
 
   a_pending_host :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (pending_q & ~(valid_q & HOST_MASK)) == '0);
 
   a_lookup_wait_host :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (lookup_wait_q & ~(valid_q & HOST_MASK)) == '0);
 
   a_candidate_after_lookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (candidate_q & lookup_wait_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (candidate_q & lookup_wait_q) == '0);
 
   for (genvar e = 0; e < RQ_DEPTH; e++) begin : gen_entry
     a_export_matches_state :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       rq_sched_entry_o[e].valid == candidate_q[e]);
 
     if (e < RQ_HOST) begin : gen_host_tag
       a_host_tag :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         candidate_q[e] |-> (rq_sched_entry_o[e].tag.kind == RTAG_HOST)
             && (rq_sched_entry_o[e].tag.idx == RQ_IDX_W'(e)));
     end else begin : gen_fill_tag
       a_fill_tag :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         candidate_q[e] |-> rq_sched_entry_o[e].tag.kind == RTAG_FILL);
     end
   end
 
   // ISSUE AND DRAIN
   a_rd_issue_candidate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue |-> candidate_q[rd_issue_idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) rd_issue |-> candidate_q[rd_issue_idx]);
 
   a_cpl_only_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_rb_cpl_o.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) rq_rb_cpl_o.valid |-> $past(
       phy_fatal_i
   ) && (rq_rb_cpl_o.idx < RQ_IDX_W'(RQ_HOST)));
 
   a_abort_only_fatal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rq_wq_fill_abort_o.valid |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) rq_wq_fill_abort_o.valid |-> $past(
       phy_fatal_i
   ));
 
   // FILL HANDSHAKE
   a_fill_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (wq_rq_fill_req_i.valid && !rq_wq_fill_ready_o) |=> $stable(
       wq_rq_fill_req_i
   ));

@@ -13,6 +13,20 @@ module qdc_refresh_checker
     input logic                          ref_sched_init_done_o
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   qdc_issue_t maint_issue;
   logic       maint_event;
   logic       refab_event;
@@ -38,19 +52,19 @@ module qdc_refresh_checker
 
   // MAINTENANCE REQUEST
   a_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (cfg_i.enable && ref_tc_maint_o.valid && !maint_event) |=> $stable(
       ref_tc_maint_o
   ));
 
   a_issue_was_requested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     maint_event |-> ref_tc_maint_o.valid && (ref_tc_maint_o.cmd == maint_issue.cmd) &&
         (ref_tc_maint_o.rank == maint_issue.rank));
 
   // The request is still visible in the cycle after its issue; issuing it again there is a bug.
   a_no_repeat_issue :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     maint_event |=> !(maint_event && (maint_issue.cmd == $past(
       maint_issue.cmd
   )) && (maint_issue.rank == $past(
@@ -58,40 +72,40 @@ module qdc_refresh_checker
   ))));
 
   a_request_kind :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     ref_tc_maint_o.valid |->
         (ref_tc_maint_o.cmd == CMD_PREAB) || (ref_tc_maint_o.cmd == CMD_REFAB));
 
   a_single_rank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (ref_tc_maint_o.valid && !cfg_i.map.two_ranks) |-> (ref_tc_maint_o.rank == '0));
 
   // BLOCK AROUND REFRESH
   a_refab_blocked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     refab_event |-> ref_sched_block_o[maint_issue.rank]);
 
   a_refab_requested_blocked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (ref_tc_maint_o.valid && (ref_tc_maint_o.cmd == CMD_REFAB)) |->
         ref_sched_block_o[ref_tc_maint_o.rank]);
 
   // INIT ORDER
   a_init_only_preab :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (ref_tc_maint_o.valid && !ref_sched_init_done_o) |-> (ref_tc_maint_o.cmd == CMD_PREAB));
 
   a_init_rank_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (preab_event && !ref_sched_init_done_o && (maint_issue.rank != '0)) |-> init_pre_seen_q[0]);
 
   a_init_done_after_precharge :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $rose(
       ref_sched_init_done_o
   ) |-> init_pre_seen_q[0] && (init_pre_seen_q[1] || !cfg_i.map.two_ranks));
 
   a_no_block_before_init :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !ref_sched_init_done_o |-> (ref_sched_block_o == '0));
 
 endmodule

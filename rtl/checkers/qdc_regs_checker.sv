@@ -33,16 +33,40 @@ module qdc_regs_checker
     input logic                             irq_o
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic core_checks_on;
+
+  initial core_checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_checks_on <= 1'b1;
+    end
+  end
+
+  logic apb_checks_on;
+
+  initial apb_checks_on = 1'b0;
+
+  always @(posedge pclk_i or negedge prst_sync_n) begin
+    if (!prst_sync_n) begin
+      apb_checks_on <= 1'b1;
+    end
+  end
+
   localparam int unsigned RESERVE_SUM_W = 10;
   localparam int unsigned RESERVE_SUM_MAX = RQ_HOST;
 
   // APB PORT
   a_apb_access_follows_setup :
-  assert property (@(posedge pclk_i) disable iff (!prst_sync_n)
+  assert property (@(posedge pclk_i) disable iff (!prst_sync_n || !apb_checks_on)
     (psel_i && !penable_i) |=> psel_i && penable_i);
 
   a_apb_held_until_ready :
-  assert property (@(posedge pclk_i) disable iff (!prst_sync_n)
+  assert property (@(posedge pclk_i) disable iff (!prst_sync_n || !apb_checks_on)
     (psel_i && penable_i && !pready_o) |=>
         psel_i && penable_i && $stable(
       pwrite_i
@@ -55,22 +79,26 @@ module qdc_regs_checker
   ));
 
   a_apb_ready_in_access :
-  assert property (@(posedge pclk_i) disable iff (!prst_sync_n) pready_o |-> psel_i && penable_i);
+  assert property (@(posedge pclk_i) disable iff (!prst_sync_n || !apb_checks_on) pready_o |-> psel_i && penable_i);
 
   // CORE HANDSHAKE
   a_access_needs_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
     access |-> regs_apb_ready_q && alive_sync && req_sync && !regs_apb_ack_q);
 
   a_ack_from_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(regs_apb_ack_q) |-> $past(access));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) $rose(
+      regs_apb_ack_q
+  ) |-> $past(
+      access
+  ));
 
   a_ack_held_while_req :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
     (regs_apb_ack_q && req_sync && alive_sync) |=> regs_apb_ack_q);
 
   a_response_stable_under_ack :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (regs_apb_ack_q && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) (regs_apb_ack_q && $past(
       regs_apb_ack_q
   )) |-> $stable(
       regs_apb_err_q
@@ -79,7 +107,7 @@ module qdc_regs_checker
   ));
 
   a_ready_only_after_low_seen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) $rose(
       regs_apb_ready_q
   ) |-> $past(
       alive_sync && !regs_apb_need_low_q && !req_sync
@@ -87,7 +115,7 @@ module qdc_regs_checker
 
   // CONFIGURATION
   a_timing_locked_while_enabled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (cfg_o.enable && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) (cfg_o.enable && $past(
       cfg_o.enable
   )) |-> $stable(
       cfg_o.tim
@@ -96,12 +124,12 @@ module qdc_regs_checker
   ));
 
   a_cl_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
     (cfg_o.tim.cl >= 8'd32) && (cfg_o.tim.cl <= 8'd80) && (cfg_o.tim.cwl >= 8'd32) &&
         (cfg_o.tim.cwl <= 8'd72));
 
   a_row_bits_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
     (cfg_o.map.row_bits >= 5'(ROW_BITS_MIN)) && (cfg_o.map.row_bits <= 5'(ROW_W)));
 
   // PARTITIONS
@@ -118,15 +146,15 @@ module qdc_regs_checker
   end
 
   a_reserve_sum_tracks_staged :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve_sum_q == staged_reserve_sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) reserve_sum_q == staged_reserve_sum);
 
   a_active_reserves_fit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
     active_reserve_sum <= RESERVE_SUM_W'(RESERVE_SUM_MAX));
 
   // INTERRUPTS
   a_irq_follows_status :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_o == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) irq_o == $past(
       |(int_status_q & int_enable_q)
   ));
 

@@ -30,6 +30,20 @@ module qdc_return_buffer_checker
     input logic         [$clog2(SKID_DEPTH+1)-1:0]               in_flight_q
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The reset both clears the shadow flops and disables the properties.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -51,34 +65,34 @@ module qdc_return_buffer_checker
 
   // ALLOCATION
   a_alloc_host_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rb_alloc_valid_i |-> fe_rb_alloc_idx_i < RQ_IDX_W'(ENTRIES));
 
   a_alloc_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rb_alloc_valid_i |-> !live_q[fe_rb_alloc_idx_i]);
 
   // COMPLETION
   a_dec_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     dec_host |-> live_q[dec_out_i.tag.idx] && !done_q[dec_out_i.tag.idx]);
 
   a_fwd_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fwd_accept |-> live_q[wq_rb_fwd_i.idx] && !done_q[wq_rb_fwd_i.idx]);
 
   a_cpl_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     rq_rb_cpl_i.valid |-> live_q[rq_rb_cpl_i.idx] && !done_q[rq_rb_cpl_i.idx]);
 
   a_sources_distinct :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !(dec_host && fwd_accept && dec_out_i.tag.idx == wq_rb_fwd_i.idx)
         && !(dec_host && rq_rb_cpl_i.valid && dec_out_i.tag.idx == rq_rb_cpl_i.idx)
         && !(fwd_accept && rq_rb_cpl_i.valid && wq_rb_fwd_i.idx == rq_rb_cpl_i.idx));
 
   a_fwd_yields_to_dec :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_host |-> !rb_wq_fwd_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) dec_host |-> !rb_wq_fwd_ready_o);
 
   // PER-ID ORDER
   // Neither the arbiter nor R may pass an older live entry of the same ID.
@@ -95,29 +109,29 @@ module qdc_return_buffer_checker
   end
 
   a_take_one :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> $onehot(grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) take |-> $onehot(grant));
 
   a_take_in_id_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> take_passes == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) take |-> take_passes == '0);
 
   a_take_ready_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     take |-> live_q[grant_idx] && done_q[grant_idx] && !taken_q[grant_idx]);
 
   a_r_in_id_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_pop |-> pop_passes == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) skid_pop |-> pop_passes == '0);
 
   a_release_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     skid_pop |-> live_q[skid_idx_q[0]] && taken_q[skid_idx_q[0]]);
 
   // SKID FIFO
   a_skid_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     read_valid_q |-> !skid_valid_q[SKID_DEPTH-1] || skid_pop);
 
   a_in_flight_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_flight_q <= ($clog2(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) in_flight_q <= ($clog2(
       SKID_DEPTH + 1
   ))'(SKID_DEPTH));
 

@@ -22,6 +22,20 @@ module qdc_scheduler_checker
     input qdc_row_pick_t                   sched_row_pick_i [       2]
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The reset both clears the history flops and disables the properties.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -148,35 +162,35 @@ module qdc_scheduler_checker
   end
 
   // ONE COLUMN PICK
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rq_col_valid_i && wq_col_valid_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rq_col_win_i));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(wq_col_win_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !(rq_col_valid_i && wq_col_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(rq_col_win_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(wq_col_win_i));
 
   // ROW PICK BANKS
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_vs_col
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         col.valid && row[lane].valid |-> col.bank != row[lane].bank);
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       row[0].valid && row[1].valid |-> row[0].bank != row[1].bank);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       row[0].valid && row[1].valid && !row[0].pre && !row[1].pre
       |-> row[0].bank[RANK_LSB+:RANK_W] != row[1].bank[RANK_LSB+:RANK_W]);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !row[0].valid |-> !row[1].valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !row[0].valid |-> !row[1].valid);
 
   // PICKED ENTRIES WERE CANDIDATES
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid |-> (col.write ? wq_hit_q[1][col.idx] : rq_hit_q[1][col.idx]));
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_entry
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && row[lane].charged
         |-> (row[lane].write ? wq_miss_q[1][row[lane].idx] : rq_miss_q[1][row[lane].idx]));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && !row[lane].charged |-> row[lane].pre);
   end
 
@@ -185,29 +199,29 @@ module qdc_scheduler_checker
 
   assign any_pick = col.valid || row[0].valid || row[1].valid;
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) any_pick |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) any_pick |-> $past(
       pick_enable_i
   ) && $past(
       pick_enable_i, 2
   ));
 
   // DIRECTION
-  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.write |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && col.write |-> $past(
       write_mode_i, 2
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid && !col.write && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && !col.write && $past(
       write_mode_i, 2
   ) |-> col.tag.kind == RTAG_FILL);
 
   // PARTITION AND REFRESH GATES
-  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid |-> !capped_q[1][col.part]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid |-> !capped_q[1][col.part]);
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid |-> !block_q[1][col.bank[RANK_LSB+:RANK_W]]);
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && !row[lane].pre
         |-> !act_limited_q[1][row[lane].part]
             && !capped_q[1][row[lane].part]
@@ -217,54 +231,54 @@ module qdc_scheduler_checker
   // MASK DEPTH
   // A column pick never repeats an entry picked one or two cycles earlier, nor one picked three
   // cycles earlier that issued. A dropped pick may come back after three cycles.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) col.valid |-> !same_entry(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid |-> !same_entry(
       col.valid, col.write, col.idx, col_hist[1].valid, col_hist[1].write, col_hist[1].idx
   ) && !same_entry(
       col.valid, col.write, col.idx, col_hist[2].valid, col_hist[2].write, col_hist[2].idx
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid && col_prev_issued_q[1] |-> !same_entry(
       col.valid, col.write, col.idx, col_hist[3].valid, col_hist[3].write, col_hist[3].idx
   ));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid && col_hist[2].valid && col_hist[2].ap |-> col.bank != col_hist[2].bank);
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_mask
     for (genvar other = 0; other < ROW_PICKS; other++) begin : gen_other
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
           row[lane].valid && row_hist[1][other].valid
           |-> row[lane].bank != row_hist[1][other].bank);
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
           row[lane].valid && row_hist[2][other].valid
           |-> row[lane].bank != row_hist[2][other].bank);
 
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
           row[lane].valid && row_prev_issued_q[1][other]
           |-> row[lane].bank != row_hist[3][other].bank);
     end
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && col_hist[2].valid |-> row[lane].bank != col_hist[2].bank);
   end
 
   // COVERAGE
-  cover property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.write);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) col.valid && col.ap);
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && col.write);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && col.ap);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid && !col.write && col.tag.kind == RTAG_FILL && $past(
       write_mode_i, 2
   ));
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       row[0].valid && row[1].valid && !row[0].pre && !row[1].pre);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) row[1].valid && row[1].pre);
-  cover property (@(posedge clk_i) disable iff (!rst_ni) row[0].valid && !row[0].charged);
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) row[1].valid && row[1].pre);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) row[0].valid && !row[0].charged);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid && col_hist[1].valid && (col.write == col_hist[1].write)
       && (col.part == col_hist[1].part));
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid && col_hist[3].valid && !col_prev_issued_q[1] && same_entry(
       col.valid, col.write, col.idx, col_hist[3].valid, col_hist[3].write, col_hist[3].idx
   ));

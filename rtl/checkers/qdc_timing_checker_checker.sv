@@ -17,6 +17,20 @@ module qdc_timing_checker_checker
     input qdc_bank_state_t tc_bank_state_o [NUM_BANK]
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The assertions use the reset as their disable condition.
   /* verilator lint_off SYNCASYNCNET */
 
@@ -410,67 +424,67 @@ module qdc_timing_checker_checker
 
   // TIMING RULES
   a_cmd_bus :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_CMD_BUS])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_CMD_BUS])
   else $error("two commands share a DRAM clock");
   a_lane_cmd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_LANE_CMD])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_LANE_CMD])
   else $error("command code not allowed on its lane");
   a_open_row :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_OPEN_ROW])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_OPEN_ROW])
   else $error("RD or WR to a closed bank or another row");
   a_act_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_ACT_CLOSED])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_ACT_CLOSED])
   else $error("ACT to an open bank");
   a_rcd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RCD])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RCD])
   else $error("tRCD broken");
   a_ras :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RAS])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RAS])
   else $error("tRAS broken");
   a_rc :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RC])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RC])
   else $error("tRC broken");
   a_rp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RP])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RP])
   else $error("tRP broken");
   a_rtp :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RTP])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RTP])
   else $error("tRTP broken");
   a_wr_recovery :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_WR_RECOVERY])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_WR_RECOVERY])
   else $error("write recovery broken");
   a_rrd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RRD])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RRD])
   else $error("tRRD broken");
   a_faw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_FAW])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_FAW])
   else $error("tFAW broken");
   a_ccd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_CCD])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_CCD])
   else $error("tCCD broken");
   a_wtr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_WTR])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_WTR])
   else $error("write to read turnaround broken");
   a_rtw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RTW])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RTW])
   else $error("tRTW broken");
   a_ppd :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_PPD])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_PPD])
   else $error("tPPD broken");
   a_ref_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_REF_CLOSED])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_REF_CLOSED])
   else $error("refresh to a bank not closed for tRP");
   a_ref_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_REF_BUSY])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_REF_BUSY])
   else $error("command to a bank under refresh");
   a_burst_overlap :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_BURST_OVERLAP])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_BURST_OVERLAP])
   else $error("data bursts overlap");
   a_rtrs :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_RTRS])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_RTRS])
   else $error("tRTRS broken");
   a_bank_state :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !broken[RULE_BANK_STATE])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !broken[RULE_BANK_STATE])
   else $error("bank state differs from the issued commands");
 
   // ISSUE GATE
@@ -496,7 +510,7 @@ module qdc_timing_checker_checker
   end
 
   a_issue_gate :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_any |-> gate_open_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) issue_any |-> gate_open_q)
   else $error("command issued while disabled, fatal or PHY not ready");
 
   // ISSUED COMMANDS COME FROM THE PICKS
@@ -519,7 +533,7 @@ module qdc_timing_checker_checker
   end
 
   a_col_from_pick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     tc_issue_o[LANE_COL].valid |->
       col_pick_q.valid &&
       tc_issue_o[LANE_COL].write == col_pick_q.write &&
@@ -535,7 +549,7 @@ module qdc_timing_checker_checker
 
   for (genvar lane = 0; lane < 2; lane++) begin : g_row_from_pick
     a_row_from_pick :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       tc_issue_o[LANE_ROW0+lane].valid |->
         row_pick_q[lane].valid &&
         (tc_issue_o[LANE_ROW0+lane].cmd == CMD_PRE) == row_pick_q[lane].pre &&
@@ -550,7 +564,7 @@ module qdc_timing_checker_checker
   end
 
   a_maint_from_request :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     tc_issue_o[LANE_MAINT].valid |->
       maint_q.valid &&
       tc_issue_o[LANE_MAINT].cmd == maint_q.cmd &&
@@ -561,7 +575,7 @@ module qdc_timing_checker_checker
 
   // A held maintenance request issues once.
   a_maint_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     tc_issue_o[LANE_MAINT].valid |=> !tc_issue_o[LANE_MAINT].valid)
   else $error("maintenance command issued in two cycles in a row");
 

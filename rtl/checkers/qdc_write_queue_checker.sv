@@ -49,6 +49,20 @@ module qdc_write_queue_checker
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
   // The reset clears the shadow flops and also disables the properties
   /* verilator lint_off SYNCASYNCNET */
 
@@ -56,105 +70,107 @@ module qdc_write_queue_checker
 
   // ALLOCATION AND FREE
   a_alloc_free_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (alloc_onehot & valid_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (alloc_onehot & valid_q) == '0);
 
   a_alloc_has_index :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     install_alloc |-> alloc_valid_q && $onehot(
       alloc_onehot & HOST_MASK
   ));
 
   a_host_entries_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (valid_q & ~HOST_MASK) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (valid_q & ~HOST_MASK) == '0);
 
   a_one_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(free_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(free_onehot));
 
   a_free_after_data_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (free_onehot & ~(valid_q & buf_read_q & ~entry_pinned)) == '0);
 
   a_release_matches_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wq_fe_release_o.free_valid == $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) wq_fe_release_o.free_valid == $past(
       |free_onehot
   ));
 
   a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(valid_q) <= WQ_HOST);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $countones(
+      valid_q
+  ) <= WQ_HOST);
 
   // INSTALL
   a_install_only_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     install |-> fe_wq_install_i.valid && wq_fe_install_ready_o);
 
   a_install_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fe_wq_install_i.valid && !wq_fe_install_ready_o) |=> $stable(
       fe_wq_install_i
   ));
 
   a_one_newest_per_line :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(
       install_match
   ) && $onehot0(
       lookup_match
   ));
 
   a_locked_never_merges :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_onehot & locked_q) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (merge_onehot & locked_q) == '0);
 
   a_merge_into_newest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (merge_onehot & ~(valid_q & newest_q)) == '0);
 
   // FILL
   a_fill_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fill_load_onehot & (fill_busy_q | fill_done_q | ~valid_q)) == '0);
 
   a_fill_returns_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     ((fill_return_onehot | fill_abort_onehot) & ~fill_busy_q) == '0);
 
   a_fill_return_or_abort :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fill_return_onehot & fill_abort_onehot) == '0);
 
   a_fill_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fill_req_valid && !fill_take) |=> fill_req_valid);
 
   // WR AND DATA READ
   a_lock_live_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (lock_onehot & ~(valid_q & ~wr_sent_q)) == '0);
 
   a_wr_issue_locked :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (wr_issue_onehot & ~(valid_q & locked_q & ~wr_sent_q)) == '0);
 
   a_wr_issue_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (wr_issue_onehot & (pred_valid_q | fill_busy_q | ~(full_q | fill_done_q))) == '0);
 
   a_buf_read_after_wr :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (buf_read_onehot & ~(valid_q & wr_sent_q & ~buf_read_q)) == '0);
 
   a_wr_read_not_written :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (phy_wq_wdb_rd_i.valid && buf_stage_valid) |-> (phy_wq_wdb_rd_i.idx != buf_stage_idx));
 
   a_forward_read_port :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fwd_rd_en |-> !phy_wq_wdb_rd_i.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) fwd_rd_en |-> !phy_wq_wdb_rd_i.valid);
 
   for (genvar e = 0; e < WQ_DEPTH; e++) begin : gen_entry
     a_wr_issue_no_wait :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       wr_issue_onehot[e] |-> (wait_q[e] == '0));
 
     a_export_ready :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       sched_valid_q[e] |-> valid_q[e] && !wr_sent_q[e] && !pred_valid_q[e] && (wait_q[e] == '0));
   end
 
@@ -204,20 +220,20 @@ module qdc_write_queue_checker
     end
 
     a_forward_bounded :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       shadow_pending_q[r] |-> (shadow_age_q[r] < FWD_BOUND));
 
     a_pinned_while_waiting :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       shadow_pending_q[r] |-> ((shadow_entry_q[r] & ~entry_pinned) == '0));
   end
 
   a_forward_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fwd_done |-> shadow_pending_q[wq_rb_fwd_o.idx]);
 
   a_forward_in_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fwd_done |-> ((shadow_older_q[wq_rb_fwd_o.idx] & shadow_pending_q) == '0))
   else
     $error(
@@ -227,11 +243,11 @@ module qdc_write_queue_checker
     );
 
   a_forward_entry_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     wq_rb_fwd_o.valid |-> ((shadow_entry_q[wq_rb_fwd_o.idx] & ~(full_q | fill_done_q)) == '0));
 
   a_lookup_not_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rq_install_i.valid |-> !shadow_pending_q[fe_rq_install_i.idx]);
 
   /* verilator lint_on SYNCASYNCNET */
