@@ -1,5 +1,5 @@
 # Elaboration check of the whole design, run from the repository root.
-read_slang -f rtl/qdc_ddrc.f --top qdc_ddrc
+read_slang -f rtl/qdc_ddrc.f --top qdc_ddrc --unroll-limit 100000
 hierarchy -check -top qdc_ddrc
 proc
 flatten

@@ -15,7 +15,8 @@ cd "$root"
 status=0
 
 echo "verilator: $filelist"
-if ! verilator --lint-only -Wall --top-module "$top" -f "$filelist"; then
+# rtl/qdc_lint.vlt holds the Verilator waivers, each with its reason.
+if ! verilator --lint-only -Wall --top-module "$top" rtl/qdc_lint.vlt -f "$filelist"; then
   status=1
 fi
 

@@ -1,0 +1,40 @@
+# Checks of the Quakertown-DDRC block. `make ci` is what continuous integration runs.
+PYTHON ?= python3
+export TMPDIR ?= /tmp
+
+.PHONY: ci lint elab test test-unit test-top mutants model synth clean
+
+ci: lint elab test mutants
+
+lint:
+	bash scripts/lint.sh rtl/qdc_ddrc.f
+	bash scripts/lint.sh rtl/qdc_ddrc_asap7.f
+
+elab:
+	yosys -q -s scripts/elab.ys
+
+test: test-unit test-top
+
+UNIT_TESTS = dv/qdc_tb/test_models.py \
+	dv/unit/ecc/test_runner.py \
+	dv/unit/queues/test_queues.py \
+	dv/unit/regs/test_regs.py::test_regs_unit \
+	dv/unit/regs/test_ram.py::test_ram_unit
+
+test-unit:
+	$(PYTHON) -m pytest -q -p no:cacheprovider $(UNIT_TESTS)
+
+test-top:
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py
+
+mutants:
+	$(PYTHON) scripts/mutants.py run
+
+model:
+	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples
+
+synth:
+	bash syn/synth.sh
+
+clean:
+	rm -rf build
