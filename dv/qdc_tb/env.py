@@ -334,6 +334,9 @@ class TopEnv:
             raise AssertionError(f"APB access to {addr:#x} got no PREADY in {limit} cycles")
         dut.s_apb_psel.value = 0
         dut.s_apb_penable.value = 0
+        # cocotbext-apb drives PWRITE only on writes, so a later read must not find it high.
+        dut.s_apb_pwrite.value = 0
+        dut.s_apb_pstrb.value = 0
         return result
 
     async def bring_up(self, enable=True, init_limit=4000):
