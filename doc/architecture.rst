@@ -104,3 +104,12 @@ Partition order
 
 The accounting unit that computes the partition order from virtual time, floors and ceilings is not built. The top
 level rotates the order by one partition every cycle, so that no partition has a fixed priority.
+
+The accounting unit must follow two rules that the scheduler already relies on:
+
+- Virtual time of every backlogged partition is held, each cycle, within a fixed distance above and below a common
+  virtual time, and the total spread stays well under half the counter range. Without the bound, a partition that
+  its floor serves faster than its weight drifts away from the others until the modular compare inverts.
+- A write batch entered at WM_HIGH sends at least MIN_WR_BATCH WRs before a read of an urgent partition ends it,
+  so a partition that can never reach its floor cannot stop every other tenant's writes. The scheduler implements
+  this already, and urgent is held low until the accounting unit drives it.
