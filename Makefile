@@ -33,8 +33,10 @@ mutants:
 model:
 	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples
 
+# One unit alone with TOP=<module>; the whole design by default.
+TOP ?= qdc_ddrc
 synth:
-	bash syn/synth.sh
+	bash syn/synth.sh $(TOP)
 
 clean:
 	rm -rf build

@@ -92,9 +92,22 @@ at the reference tREFI. A test fails when its figure misses the target.
 
 The fairness and isolation targets are not measured, because the partition accounting unit is not built.
 
-Synthesis of each unit on its own (ORFS synthesis with `SYNTH_ARGS = -noabc`, ASAP7 slow corner, 3,077 ps clock,
-data pins only, before placement) was run outside CI from the settings in `syn/`. The whole design has not been
-synthesized and timed yet, so the 325 MHz target is not yet shown.
+Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
+stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
+only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. These units were run on the RTL
+as landed:
+
+| unit | cells | macros | worst setup slack (ps) | logic depth |
+|---|---|---|---|---|
+| `qdc_ecc_enc` | 6,729 | 0 | +2,030 | 10 |
+| `qdc_ecc_dec` | 10,454 | 0 | +1,963 | 10 |
+| `qdc_phy_if` | 5,920 | 0 | +1,825 | 1 |
+| `qdc_refresh` | 658 | 0 | +2,025 | 8 |
+| `qdc_regs` | 7,811 | 0 | +2,129 | 8 |
+| `qdc_axi_frontend` | 45,820 | 8 | +1,354 | 13 |
+
+The queues, the scheduler and the timing checker were synthesized only on earlier RTL, and the whole design
+(`make synth`) did not finish within the session, so the 325 MHz target is not yet shown for them.
 
 ## Known issues
 
