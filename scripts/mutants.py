@@ -119,9 +119,9 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], int(row["line"])) for row in rows}
-    units = unit_files()
+    units = {unit: info for unit, info in unit_files().items() if not args.unit or unit == args.unit}
     share = max(1, args.count // len(units))
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     added = []
     for unit, info in units.items():
         lines = [item for item in candidate_lines(info["files"]) if (item[0], item[1]) not in taken]
@@ -209,6 +209,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="1")
+    draw_parser.add_argument("--unit", help="draw only in this unit, to replace a row whose line is gone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)

@@ -92,6 +92,12 @@ at the reference tREFI. A test fails when its figure misses the target.
 
 The fairness and isolation targets are not measured, because the partition accounting unit is not built.
 
+`make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
+`scripts/mutants.py`) to a copy of `rtl/` and runs its unit's tests against it. All 15 rows of the queue, ECC and
+PHY, and register units are killed. One row was removed when its line was rewritten, and one row was drawn in its
+place. The draw took three control lines and two data lines in each unit, so 19 of the 30 rows are in control
+logic.
+
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
 only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. These units were run on the RTL
