@@ -300,7 +300,9 @@ Timing rules
 ------------
 
 The controller never issues a command that breaks one of these rules, for the values in the timing registers.
-Clocks are DRAM clocks, and a command's clock is its first clock.
+Clocks are DRAM clocks, and a command's clock is its first clock. The command phases behind the rules (row active,
+column read and write, precharge, refresh and read with auto-precharge) are those of the article "Detailed timing
+analysis of SDRAM operations", sections 3 to 9. Its DDR3-era figures and additive latency do not apply here.
 
 Per bank:
 
