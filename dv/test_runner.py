@@ -16,24 +16,32 @@ EXTRA_PLUSARGS = os.environ.get("QDC_PLUSARGS", "").split()
 REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against an existing build, for quick reruns
 TOPLEVEL = "qdc_ddrc"
 
-TESTS = [
-    "test_directed",
-    "test_axi_errors",
-    "test_random_mix",
-    "test_random_same_line_storm",
-    "test_two_merged_partials",
-    "test_core_reset_mid_traffic",
-    "test_apb_reset_mid_traffic",
-    "test_single_device_failures",
-    "test_two_device_failure",
-    "test_poisoned_fill",
-    "test_phy_fatal_late_burst",
-    "test_phy_fatal_missing_burst",
-    "test_rank_switch_in_faw",
-    "test_throughput_random_read",
-    "test_throughput_sequential_read",
-    "test_throughput_read_write",
-]
+# Top-level tests by module. Each module under dv/tests owns its list.
+TESTS = {
+    "test_top": [
+        "test_directed",
+        "test_axi_errors",
+        "test_random_mix",
+        "test_random_same_line_storm",
+        "test_two_merged_partials",
+        "test_core_reset_mid_traffic",
+        "test_apb_reset_mid_traffic",
+        "test_single_device_failures",
+        "test_two_device_failure",
+        "test_poisoned_fill",
+        "test_phy_fatal_late_burst",
+        "test_phy_fatal_missing_burst",
+        "test_rank_switch_in_faw",
+        "test_throughput_random_read",
+        "test_throughput_sequential_read",
+        "test_throughput_read_write",
+    ],
+}
+
+# Failing tests kept in the suite; each is a line of the README's known-issues list.
+KNOWN_ISSUES = {}
+
+CASES = [(module, name) for module, names in TESTS.items() for name in names]
 
 
 def locate(path, item):
@@ -109,15 +117,14 @@ def sim_build():
     return runner
 
 
-@pytest.mark.parametrize("testcase", TESTS)
-def test_top(sim_build, testcase):
+def run_case(sim_build, module, testcase):
     for path in (DV, DV / "tests"):
         if str(path) not in sys.path:
             sys.path.insert(0, str(path))
     test_dir = BUILD / "runs" / testcase
     test_dir.mkdir(parents=True, exist_ok=True)
     results = sim_build.test(
-        test_module="test_top",
+        test_module=module,
         hdl_toplevel=TOPLEVEL,
         hdl_toplevel_lang="verilog",
         testcase=testcase,
@@ -135,3 +142,14 @@ def test_top(sim_build, testcase):
     )
     total, failed = get_results(results)
     assert total == 1 and failed == 0, f"{testcase} failed, log in {test_dir}"
+
+
+@pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] not in KNOWN_ISSUES])
+def test_top(sim_build, module, testcase):
+    run_case(sim_build, module, testcase)
+
+
+@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+@pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
+def test_top_known_issue(sim_build, module, testcase):
+    run_case(sim_build, module, testcase)
