@@ -16,9 +16,12 @@ host front end     ``axi_frontend``, ``addr_map``, ``return_buffer``            
                                                                                 return buffer with per-ID order
 transaction queues ``read_queue``, ``write_queue``, ``wdata_buf``               read and write CAMs, forwarding,
                                                                                 merge, RMW fill, write data buffer
+partition          ``part_acct``                                                charges, virtual time, floors,
+accounting                                                                      ceilings, ACT limits, order
 scheduler          ``scheduler``                                                one column and two row picks a cycle
 timing checker     ``timing_checker``, ``bank_machine``, ``rank_timer``         legality of every command, slots
-refresh            ``refresh``                                                  bring-up precharge, all-bank refresh
+refresh and        ``refresh``, ``rh_tracker``                                  bring-up precharge, all-bank and
+row hammer                                                                      same-bank refresh, tracker, RFM
 ECC                ``ecc_enc``, ``ecc_dec``                                     RS(10,8) encode and decode
 PHY and registers  ``phy_if``, ``regs``, ``apb_slave``                          slot interface, APB registers
 ================== ============================================================ =====================================
@@ -92,24 +95,63 @@ resources, resolves the lanes in the order maintenance, column, row 1, row 2 ove
 the rules between commands of one cycle and drops a pick whose slot would pass 7. Counters are in DRAM clocks
 relative to the start of the next cycle, so a command at slot s with constraint t loads max(counter - 8, s + t - 8).
 
-Refresh
--------
+Refresh and row hammer
+----------------------
 
-After CTRL.ENABLE rises, the refresh unit waits tRC, sends PREab to each rank and releases the scheduler. Each rank
-then owes one refresh every tREFI. When a refresh is owed the rank is blocked for column commands and ACTs, the
-unit sends PREab and REFab on the maintenance lane, and the block ends when the REFab issues.
+After CTRL.ENABLE rises, the refresh unit waits tRC, sends PREab to each rank and releases the scheduler. It then
+keeps an owed count per rank (all-bank mode) or per bank set (same-bank mode), raised by one every tREFI and held
+between -PULLIN_MAX and POSTPONE_MAX + 1. One refresh is owed at the start.
+
+- A rank or set whose owed count is positive is refreshed at once when no queued request targets it, and pulled in
+  while it stays idle and its count is above -PULLIN_MAX.
+- A count above POSTPONE_MAX makes the refresh urgent. Among several urgent sets, those without a read of an urgent
+  partition go first.
+- While a refresh or RFM sequence runs, its banks are blocked for column commands and ACTs. The unit sends PREab or
+  PREsb and then REFab, REFsb, RFMab or RFMsb on the maintenance lane, one request held until the timing checker
+  issues it.
+
+The refresh unit finds idle ranks and sets from a registered per-bank vector of queued requests, built from the
+queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank, which the scheduler ANDs into its
+column and ACT candidates. A blocked bank may still take a scheduler PRE.
+
+The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
+32 x 480 RAM per rank behind ``qdc_ram_1r1w``. A rank issues at most one ACT per cycle, because tRRD_S is at least 8,
+so each RAM takes one read-compare-write per cycle with no event queue. The ACT's word is read in the cycle after the
+ACT shows on ``tc_issue``, compared and updated in the next, and written back. A bank's word is cleared lazily: an
+RFM sets a per-bank cleared flag, and the next ACT of the bank reads the word as empty. The tracker drives a
+registered ``rh_rfm_pending[63:0]``, which is set when a count reaches RH_THRESHOLD and cleared when the RFM that
+covers the bank issues. The scheduler and the refresh unit both see it. The last ACT that can issue without seeing
+the pending bit shows on ``tc_issue`` at most five cycles after the ACT that set it, which is why tRC must exceed 48
+DRAM clocks.
+
+Partition accounting
+--------------------
+
+The accounting unit ``qdc_part_acct`` sees every issued command on ``tc_issue`` and the queues' scheduler entries, and
+drives the partition order (``qdc_part_order_t``: order, urgent, capped, act_limited) and the window-end pulse that
+applies staged configuration in the register file.
+
+- Charges come from ``tc_issue`` lanes 0 to 2. Lane 0 RD and WR cost 8 unless the tag is a scrub read, lanes 1 and 2
+  cost ACT_COST per ACT and PRE_COST per PRE whose ``charged`` bit is set. Usage, the floor entitlement and the ACT
+  counts are plain counters cleared at window boundaries. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a registered
+  product of the window's configuration.
+- Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
+  round(4096 / w) from a constant table and weight 0 reads as 1. Each cycle every partition's virtual time is clamped
+  into [Vmin, Vmin + 2^28], where Vmin is a registered copy, at most three cycles old, of the smallest virtual time
+  among backlogged partitions. That holds idle partitions level with the others (review finding DR-8) and keeps
+  partitions that their floors serve ahead of their weights from drifting past half the range. Comparisons are
+  modular, as signed 32-bit differences.
+- A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual
+  time, then lower partition number. In the next cycle each partition's position is the count of partitions before
+  it, and the order vector is registered. The scheduler therefore sees an order computed from state two cycles old.
+- Capped and activation-limited partitions keep their place in the order, and their bits tell the scheduler and the
+  front end to leave them out.
+- The virtual-time width is a parameter, so the unit testbench can run the wrap cases at a small width.
 
 Partition order
 ---------------
 
-The accounting unit that computes the partition order from virtual time, floors and ceilings is not built. The top
-level rotates the order by one partition every cycle, so that no partition has a fixed priority.
-
-The accounting unit must follow two rules that the scheduler already relies on:
-
-- Virtual time of every backlogged partition is held, each cycle, within a fixed distance above and below a common
-  virtual time, and the total spread stays well under half the counter range. Without the bound, a partition that
-  its floor serves faster than its weight drifts away from the others until the modular compare inverts.
-- A write batch entered at WM_HIGH sends at least MIN_WR_BATCH WRs before a read of an urgent partition ends it,
-  so a partition that can never reach its floor cannot stop every other tenant's writes. The scheduler implements
-  this already, and urgent is held low until the accounting unit drives it.
+The scheduler relies on two properties of the order. Virtual times of backlogged partitions stay within a fixed
+distance of each other, well under half the counter range, so the modular compare never inverts. A write batch
+entered at WM_HIGH sends at least MIN_WR_BATCH WRs before a read of an urgent partition ends it, so a partition that
+can never reach its floor cannot stop every other tenant's writes.

@@ -263,7 +263,7 @@ offset     name              access fields
 0x050      SCHED_WM          RW     [6:0] WM_HIGH, [14:8] WM_LOW, [22:16] MIN_WR_BATCH
 0x054      SCHED_PAGE        RW     [5:0] HIT_CAP, [15:8] IDLE_TIMEOUT (cycles)
 0x060      REF_CFG           RW     [2:0] POSTPONE_MAX, [6:4] PULLIN_MAX
-0x064      RH_CFG            RW     [15:0] RH_THRESHOLD
+0x064      RH_CFG            RW     [13:0] RH_THRESHOLD
 0x070      ACCT_WINDOW       RW     [19:0] WINDOW_LEN (cycles)
 0x074      ACCT_ACT_WINDOW   RW     [19:0] ACT window (cycles)
 0x078      ACCT_COST         RW     [7:0] ACT_COST, [15:8] PRE_COST
@@ -278,13 +278,13 @@ Reset values are the DDR5-5200 timing of a 16 Gb x4 device (CL 42, CWL 40, tRCD 
 tWR 78, tRTP 20, tCCD_S 8, tCCD_L 13, tRRD_S 8, tRRD_L 13, tFAW 32, tWTR_S 7, tWTR_L 26, tRFC 767, tRFCsb 338,
 tREFI 10140) with tRTW 14, tRTRS 2, tPPD 2 and PHY_RD_LAT 2. ROW_BITS resets to 16 and TWO_RANKS to 1, with every
 hash mask zero. WM_HIGH resets to 40, WM_LOW to 16, MIN_WR_BATCH to 8, HIT_CAP to 16 and IDLE_TIMEOUT to 32.
-POSTPONE_MAX resets to 4 and PULLIN_MAX to 0. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve 0
-and ACT limit 255.
+POSTPONE_MAX resets to 4, PULLIN_MAX to 0 and RH_THRESHOLD to 4096. WINDOW_LEN resets to 20,000 cycles, the ACT
+window to 128 cycles, and ACT_COST and PRE_COST to 8. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve
+0 and ACT limit 255.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
 accounting-window boundary. A commit whose reserves add up to more than 60 is discarded and sets
-STATUS.COMMIT_REFUSED, which the next successful commit clears. The accounting unit that defines the window is not
-built yet, so a commit currently applies in the cycle after the write.
+STATUS.COMMIT_REFUSED, which the next successful commit clears.
 
 Partition reserves
 ~~~~~~~~~~~~~~~~~~
@@ -332,14 +332,88 @@ Data bus, across ranks:
 
 Refresh:
 
-- From the first command after CTRL.ENABLE is set, at every clock t, each rank has received at least
-  floor((t - t0) / tREFI) - POSTPONE_MAX refreshes, where t0 is the clock of that first command.
+- Each rank or bank set receives its refreshes within the bounds given under Refresh and row hammer.
+- No row is activated more than RH_THRESHOLD times between two mitigations of its bank.
 
 Order at the interface
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Commands to different banks may be issued in any order. Read and write bursts follow their commands in command
 order. The controller may reorder requests of different lines freely, within the outcome rules above.
+
+Partition accounting
+--------------------
+
+Every command on the column and row lanes is charged to the partition of the request behind it. A RD or WR costs
+8 DRAM clocks, an ACT costs ACCT_COST.ACT_COST and a PRE that a request's row miss forces costs ACCT_COST.PRE_COST.
+A fill read is charged to the partition of the write it fills. Idle-timeout precharges, scrub reads and every
+command on the maintenance lane are charged to no partition. A partition's DRAM time over a stretch of cycles is the
+sum of its charges.
+
+Accounting runs in windows of ACCT_WINDOW.WINDOW_LEN cycles. The first window starts in the cycle after
+STATUS.INIT_DONE rises, and windows follow back to back. A partition's usage is its DRAM time since the start of the
+current window. Staged PART_CFG values, WINDOW_LEN, the ACT window and both costs take effect together at a window
+boundary, so a window always runs under one configuration. WINDOW_LEN must lie in 256 to 1,048,575 and the ACT
+window in 16 to 1,048,575, and a write outside these ranges gives PSLVERR with no effect.
+
+A partition is backlogged while at least one of its requests waits for a DRAM command. The partitions are served in
+this order:
+
+#. Urgent partitions. Partition p is urgent while it is backlogged and 100 x usage < FLOOR_PCT(p) x 8 x c, where c is
+   the number of cycles elapsed in the window.
+#. Every other partition that is not capped.
+
+Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time
+per partition that advances by each charge times round(4096 / WEIGHT), and serve the smallest virtual time first,
+with ties going to the lower partition number. A partition that was idle rejoins level with the backlogged
+partitions, so it neither banks credit while idle nor is starved after a long idle spell, however long the spell.
+
+A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
+capped partition gets no column or row command, and its ready bits rely on its reserve alone. Commands already picked
+when the cap is reached still issue, so the usage at the window's end is at most the ceiling plus the charges of 6
+cycles, 6 x (8 + 2 x max(ACT_COST, PRE_COST)) DRAM clocks. A CEIL_PCT of 100 or more never caps.
+
+Activation limits run in their own ACT windows of ACCT_ACT_WINDOW cycles, which start with the first accounting window
+and follow back to back. Once a partition's ACTs in the current ACT window reach ACT_LIMIT(p), it gets no further ACT
+until that window ends, while commands to rows it already has open still issue. At most 12 ACTs past the limit can
+already be picked when it is reached. An activation-limited partition's ready bits rely on its reserve alone.
+
+These rules give the following guarantees while a partition keeps requests queued. Its DRAM time per window is at
+least its floor share, FLOOR_PCT x 8 x WINDOW_LEN / 100 clocks, less the charges of 6 cycles, provided the floors of all
+partitions add up to no more than 60 and its requests are not all row misses. Among saturating partitions that are
+neither urgent nor capped, DRAM time over any 20,000 cycles divides in proportion to the weights within 5% of each
+share.
+
+Refresh and row hammer
+----------------------
+
+Refresh runs per rank in all-bank mode and per bank set in same-bank mode, chosen by CTRL.REF_SAME_BANK. A bank set
+is bank ba of every bank group of one rank, so each rank has four. The refresh unit samples REF_SAME_BANK and
+RFM_ALL_BANK when CTRL.ENABLE rises.
+
+Each rank (all-bank mode) or bank set (same-bank mode) owes one refresh every tREFI. A refresh is a REFab of the
+rank, or a REFsb of the set. Owed refreshes are postponed while requests are queued for that rank or set, up to
+REF_CFG.POSTPONE_MAX, and refreshes are pulled in ahead of time while nothing is queued for it, up to
+REF_CFG.PULLIN_MAX. Refresh never waits past its budget, whatever the load. The device-side rule, checked from the
+first command after CTRL.ENABLE is set (clock t0), is that at every clock t each rank or bank set has received at
+least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX. A REFab
+counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned with
+PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
+refresh falls due at its budget until it has issued.
+
+Row hammer is tracked per bank with a space-saving table of 16 rows. An ACT of a row already in the table raises its
+count by one, and an ACT of any other row replaces the entry with the smallest count, taking that count plus one.
+The table's count for a row is therefore never below the true number of ACTs of that row since the table was last
+cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD, the bank becomes RFM-pending. No further ACT or
+column command goes to the bank until it has been mitigated. The controller then precharges the bank set and sends
+RFMsb to it, or, with CTRL.RFM_ALL_BANK set, precharges the rank and sends RFMab. An RFMsb mitigates each bank of its
+set and an RFMab each bank of its rank, and every mitigated bank's table is cleared. REFab and REFsb are not
+mitigations.
+
+The resulting rule, checked by the device model, is that between two mitigations of a bank, and before its first,
+no row of the bank receives more than RH_THRESHOLD ACTs. It holds for any access pattern provided tRC is longer than
+the tracker latency, 48 DRAM clocks. RH_THRESHOLD must lie in 1 to 16,383, and a write outside gives PSLVERR.
+
 
 Enable and bring-up
 -------------------
@@ -365,8 +439,4 @@ is ever replayed or invented by a reset.
 Limits of this release
 ----------------------
 
-The partition accounting unit is not built, so partitions are served in a rotating order, every partition counts
-as neither urgent, capped nor activation-limited, and floors, ceilings, weights and ACT limits have no effect.
-Refresh is all-bank, one REFab per rank each tREFI with no postponement. Same-bank refresh, row-hammer tracking,
-RFM, patrol scrub, the error log and the per-partition counters are not built, and their registers only store
-values.
+Patrol scrub, the error log and the per-partition counters are not built, and their registers are not present.
