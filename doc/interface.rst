@@ -401,8 +401,10 @@ counts as a refresh of each of its rank's bank sets. Before a refresh, the contr
 PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
 refresh falls due at its budget until it has issued.
 
-Row hammer is tracked per bank with a space-saving table of 16 rows. An ACT of a row already in the table raises its
-count by one, and an ACT of any other row replaces the entry with the smallest count, taking that count plus one.
+Row hammer is tracked per bank with a space-saving table of 16 entries, numbered 0 to 15, each a row and a count. An
+entry whose count is zero is empty and matches no row. An ACT of a row held in the table raises that entry's count by
+one. An ACT of any other row replaces the entry with the smallest count, the lowest-numbered one among equals, and
+takes that count plus one. A cleared table has every count zero.
 The table's count for a row is therefore never below the true number of ACTs of that row since the table was last
 cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD, the bank becomes RFM-pending. No further ACT or
 column command goes to the bank until it has been mitigated. The controller then precharges the bank set and sends
