@@ -48,6 +48,10 @@ bresp, rresp                                    2     OKAY, SLVERR or DECERR
 valid and ready of each channel                 1
 =============================================== ===== ===================================================
 
+ARREADY, AWREADY and WREADY are driven from flops, so no path runs from an input port to them. They are low while
+the core is in reset and until STATUS.INIT_DONE is set after CTRL.ENABLE, and they fall in the cycle after
+CTRL.ENABLE is cleared in the core.
+
 Partition ready outputs
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -59,10 +63,16 @@ wr_part_ready   16    bit p set: the next AW and W of partition p will be accept
 =============== ===== ==========================================================================
 
 Both vectors come from flops. A set bit is a promise. If bit p is set in cycle n and the master presents a request
-of partition p in cycle n, the request is accepted in cycle n. The promise covers exactly one request per channel
-per cycle. A cleared bit does not stop the channel from accepting a request, but a request of a partition whose
-bit is clear may wait at the head of its channel and block the requests behind it. The mesh is expected to present
-only requests whose bit is set.
+of partition p in cycle n, the request is accepted in cycle n and takes its queue entry in the same cycle, so it
+never waits at the head of its channel. For a write, the request is AW together with its first W beat. The promise
+covers exactly one request per channel per cycle. A set bit in either vector means that the channel's ready
+outputs are high in that cycle.
+
+A request presented while its partition's bit is clear is still accepted whenever the channel's ready outputs are
+high. It is then held at the head of its channel until its partition has room, and the channel accepts no other
+request until it has left. The held request takes its entry in the first cycle in which its partition's bit could
+have been set, and the channel's ready outputs rise again in the next cycle. The mesh is expected to present only
+requests whose bit is set, so that a full or capped partition cannot block the others.
 
 APB4 slave
 ~~~~~~~~~~
@@ -181,14 +191,21 @@ Transactions
 Reads
 ~~~~~
 
-An AR is accepted only when its partition's bit of ``rd_part_ready`` would allow it and a return-buffer entry is
-free. A read returns one R beat with RLAST set. Reads with the same ID return in AR order. Reads with different IDs
-may return in any order.
+An AR is accepted in every cycle in which ARREADY is high. ARREADY is high while the core is enabled and no read is
+held at the head of the channel. A read takes a return-buffer entry, and a read entry of its partition, when its
+partition's bit of ``rd_part_ready`` allows it, and is otherwise held as described under the partition ready
+outputs. An error read needs a return-buffer entry but no reserve. A read returns one R beat with RLAST set. Reads
+with the same ID return in AR order. Reads with different IDs may return in any order.
 
 Writes
 ~~~~~~
 
-AW and W are accepted together, in the same cycle. AWREADY and WREADY are both low until AW and W are both valid.
+AWREADY and WREADY rise together. When the master presents AW and the first W beat of a write in the same cycle
+while they are high, both are accepted in that cycle. If only one of them is presented, it is accepted and held, its
+own ready output falls, and the other channel stays ready until the partner arrives. The two then form one write,
+which takes its entry or is held as described under the partition ready outputs. During the remaining W beats of
+an error write with AxLEN above 0, WREADY is high and AWREADY is low.
+
 A write whose WSTRB is all ones replaces the line. A write with any other nonzero WSTRB replaces only the enabled
 bytes. A write with an all-zero WSTRB has no memory effect and completes with OKAY. Writes are posted. The B
 response of a write is sent once the write is visible to every later read. B responses are sent in acceptance
@@ -225,7 +242,11 @@ uncorrectable read-modify-write fill            the line is written poisoned, an
                                                 INT_STATUS.POISONED_FILL is set.
 fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
                                                 reset. No further command is issued. Every R beat from then
-                                                on carries SLVERR, and reads in flight complete.
+                                                on carries SLVERR, and reads in flight complete. Writes
+                                                not yet written to the DRAM are lost. A write accepted
+                                                after the error, or waiting at the head of the write
+                                                channel when it occurs, completes with SLVERR and takes no
+                                                queue entry.
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
 CTRL.ENABLE is set, CL or CWL out of range
@@ -290,11 +311,17 @@ Partition reserves
 ~~~~~~~~~~~~~~~~~~
 
 The read side has 60 host entries and the write side 63. For each side, partition p holds occ(p) entries: a read
-from its AR handshake to its R handshake, a write from its AW handshake until its data has been read for the WR or
-it has merged into an older entry of the same line. The shared pool is the entry count less the sum over every
-partition of max(occ(p), RESERVE(p)), and it can be negative after a commit. Bit p of the ready vector is set when
-an entry is free and either occ(p) < RESERVE(p) or the pool is positive. Error requests need an entry but no
-reserve.
+from the cycle it takes its entry to its R handshake, a write from the cycle it takes its entry until its data has
+been read for the WR or it has merged into an older entry of the same line. The shared pool is the entry count less
+the sum over every partition of max(occ(p), RESERVE(p)). It is a signed count, and a commit that raises a reserve
+under full occupancy can drive it negative. Bit p of the ready vector is set when an entry is free and either
+occ(p) < RESERVE(p), or the pool is positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited
+partition therefore lives on its reserve alone. Error requests need an entry but no reserve.
+
+The bits are registered. Bit p in cycle n + 1 counts the request taken in cycle n, so a bit stays set only while
+one more request still fits. An entry freed in cycle n may not show in the bits before cycle n + 2. After a fatal
+PHY error, writes take no entries, and every bit of ``wr_part_ready`` is set while a B response slot is free and
+the write channel is ready.
 
 Timing rules
 ------------

@@ -118,6 +118,7 @@ module qdc_axi_frontend
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .enable_i             (enable),
+      .phy_fatal_i          (phy_fatal_i),
       .map_cfg_i            (cfg_i.map),
       .part_cfg_i           (part_cfg),
       .capped_i             (part_order_i.capped),

@@ -35,13 +35,29 @@ module qdc_fe_read
   localparam logic [1:0] BURST_FIXED = 2'b00;
   localparam logic [1:0] BURST_INCR = 2'b01;
 
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [PART_W-1:0]   part;
+    qdc_dram_addr_t      addr;
+    logic                error;
+    logic [1:0]          resp;
+    logic [7:0]          len;
+  } ar_request_t;
+
   qdc_dram_addr_t                ar_dram_addr;
   logic                          ar_out_of_range;
   logic                          ar_misaligned;
   logic                          ar_slverr;
-  logic                          ar_error;
-  logic           [         1:0] ar_resp;
+  ar_request_t                   ar_live;
+  logic                          arready_q;
+  logic                          arready_d;
   logic                          ar_handshake;
+  logic                          hold_valid_q;
+  logic                          hold_valid_d;
+  ar_request_t                   hold_q;
+  logic                          head_valid;
+  ar_request_t                   head;
+  logic                          ar_take;
   logic                          ar_counted;
 
   logic           [ RQ_HOST-1:0] free_q;
@@ -85,19 +101,47 @@ module qdc_fe_read
       || s_axi_arsize != LINE_SIZE
       || (s_axi_arburst != BURST_FIXED && s_axi_arburst != BURST_INCR)
       || ar_misaligned;
-  assign ar_error = ar_slverr || ar_out_of_range;
-  assign ar_resp = ar_slverr ? AXI_RESP_SLVERR
-                 : (ar_out_of_range ? AXI_RESP_DECERR : AXI_RESP_OKAY);
 
-  // HANDSHAKE
-  // An error read needs a return-buffer index but no partition credit.
-  assign s_axi_arready = s_axi_arvalid && (ar_error ? error_ready_q : part_ready[s_axi_aruser]);
-  assign ar_handshake = s_axi_arvalid && s_axi_arready;
-  assign ar_counted = ar_handshake && !ar_error;
+  assign ar_live.id = s_axi_arid;
+  assign ar_live.part = s_axi_aruser;
+  assign ar_live.addr = ar_dram_addr;
+  assign ar_live.error = ar_slverr || ar_out_of_range;
+  assign ar_live.resp = ar_slverr ? AXI_RESP_SLVERR
+                      : (ar_out_of_range ? AXI_RESP_DECERR : AXI_RESP_OKAY);
+  assign ar_live.len = s_axi_arlen;
+
+  // HANDSHAKE AND HOLD REGISTER
+  // ARREADY comes from a flop. A request accepted in a cycle in which it cannot get
+  // its index and credit waits in the hold register, and ARREADY stays low until it
+  // has left. An error read needs a return-buffer index but no partition credit.
+  assign s_axi_arready = arready_q;
+  assign ar_handshake = s_axi_arvalid && arready_q;
+  assign head_valid = hold_valid_q || ar_handshake;
+  assign head = hold_valid_q ? hold_q : ar_live;
+  assign ar_take = head_valid && (head.error ? error_ready_q : part_ready[head.part]);
+  assign ar_counted = ar_take && !head.error;
+  assign hold_valid_d = head_valid && !ar_take;
+  assign arready_d = enable_i && !hold_valid_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arready_q <= 1'b0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      arready_q <= arready_d;
+      hold_valid_q <= hold_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_handshake && !ar_take) begin
+      hold_q <= ar_live;
+    end
+  end
 
   // FREE LIST
   // The index for the next AR is held in a register. Its successor is found from
-  // registered state both with and without the candidate, and the handshake only
+  // registered state both with and without the candidate, and the take only
   // picks one, which keeps the find-first off the AXI input path. A released index
   // becomes a candidate one cycle later.
   function automatic logic [RQ_HOST-1:0] lowest_one(logic [RQ_HOST-1:0] bits);
@@ -124,11 +168,11 @@ module qdc_fe_read
   assign first_all_idx = index_of(first_all_onehot);
   assign first_rest_onehot = lowest_one(rest);
   assign first_rest_idx = index_of(first_rest_onehot);
-  assign free_next = ar_handshake ? |rest : |free_q;
+  assign free_next = ar_take ? |rest : |free_q;
 
   always_comb begin
     free_d = free_q;
-    if (ar_handshake) begin
+    if (ar_take) begin
       free_d = rest;
     end
     if (rb_fe_release_valid_i) begin
@@ -144,8 +188,8 @@ module qdc_fe_read
       error_ready_q <= 1'b0;
     end else begin
       free_q <= free_d;
-      alloc_onehot <= ar_handshake ? first_rest_onehot : first_all_onehot;
-      alloc_idx <= ar_handshake ? first_rest_idx : first_all_idx;
+      alloc_onehot <= ar_take ? first_rest_onehot : first_all_onehot;
+      alloc_idx <= ar_take ? first_rest_idx : first_all_idx;
       error_ready_q <= enable_i && free_next;
     end
   end
@@ -161,21 +205,22 @@ module qdc_fe_read
       .SIZE     (RQ_HOST),
       .RESERVE_W(RESERVE_W)
   ) u_credit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (enable_i),
-      .reserve_i      (reserve),
-      .capped_i       (capped_i),
-      .act_limited_i  (act_limited_i),
-      .alloc_valid_i  (ar_counted),
-      .alloc_part_i   (s_axi_aruser),
-      .release_valid_i({1'b0, rb_fe_release_valid_i && rb_fe_release_counted_i}),
-      .release_part_i ({PART_W'(0), rb_fe_release_part_i}),
-      .room_next_i    (free_next),
-      .part_ready_o   (part_ready)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_i),
+      .reserve_i       (reserve),
+      .capped_i        (capped_i),
+      .act_limited_i   (act_limited_i),
+      .alloc_valid_i   (ar_counted),
+      .alloc_part_i    (head.part),
+      .release_valid_i ({1'b0, rb_fe_release_valid_i && rb_fe_release_counted_i}),
+      .release_part_i  ({PART_W'(0), rb_fe_release_part_i}),
+      .room_next_i     (free_next),
+      .port_open_next_i(arready_d),
+      .port_any_next_i (1'b0),
+      .part_ready_o    (part_ready),
+      .port_ready_o    (rd_part_ready_o)
   );
-
-  assign rd_part_ready_o = part_ready;
 
   // DECODE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -184,20 +229,20 @@ module qdc_fe_read
       rb_alloc_valid_q <= 1'b0;
     end else begin
       install_valid_q  <= ar_counted;
-      rb_alloc_valid_q <= ar_handshake;
+      rb_alloc_valid_q <= ar_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ar_handshake) begin
+    if (ar_take) begin
       install_idx_q   <= alloc_idx;
-      install_part_q  <= s_axi_aruser;
-      install_addr_q  <= ar_dram_addr;
+      install_part_q  <= head.part;
+      install_addr_q  <= head.addr;
       rb_alloc_idx_q  <= alloc_idx;
-      rb_alloc_id_q   <= s_axi_arid;
-      rb_alloc_part_q <= s_axi_aruser;
-      rb_alloc_resp_q <= ar_resp;
-      rb_alloc_len_q  <= s_axi_arlen;
+      rb_alloc_id_q   <= head.id;
+      rb_alloc_part_q <= head.part;
+      rb_alloc_resp_q <= head.resp;
+      rb_alloc_len_q  <= head.len;
     end
   end
 

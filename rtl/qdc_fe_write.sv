@@ -5,6 +5,7 @@ module qdc_fe_write
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             enable_i,
+    input  logic                             phy_fatal_i,
     input  qdc_map_cfg_t                     map_cfg_i,
     input  qdc_part_cfg_t   [  NUM_PART-1:0] part_cfg_i,
     input  logic            [  NUM_PART-1:0] capped_i,
@@ -40,14 +41,21 @@ module qdc_fe_write
   localparam int unsigned FREE_COUNT_W = $clog2(WQ_HOST + 1);
   localparam int unsigned RESERVE_W = $bits(part_cfg_i[0].reserve);
 
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [PART_W-1:0]   part;
+    qdc_dram_addr_t      addr;
+    logic                error;
+    logic [1:0]          resp;
+    logic [7:0]          len;
+  } aw_request_t;
+
   // REQUEST CHECKS
-  qdc_dram_addr_t       aw_dram_addr;
-  logic                 aw_out_of_range;
-  logic                 aw_misaligned;
-  logic                 aw_slverr;
-  logic                 aw_error;
-  logic                 aw_no_op;
-  logic           [1:0] aw_resp;
+  qdc_dram_addr_t aw_dram_addr;
+  logic           aw_out_of_range;
+  logic           aw_misaligned;
+  logic           aw_slverr;
+  aw_request_t    aw_live;
 
   qdc_addr_map u_addr_map (
       .map_cfg_i     (map_cfg_i),
@@ -61,38 +69,115 @@ module qdc_fe_write
       || s_axi_awsize != LINE_SIZE
       || (s_axi_awburst != BURST_FIXED && s_axi_awburst != BURST_INCR)
       || aw_misaligned;
-  assign aw_error = aw_slverr || aw_out_of_range;
-  assign aw_no_op = s_axi_wstrb == '0;
-  assign aw_resp = aw_slverr ? AXI_RESP_SLVERR
-                 : (aw_out_of_range ? AXI_RESP_DECERR : AXI_RESP_OKAY);
 
-  // HANDSHAKE
-  // AW and the first W beat are taken together. Error and all-zero-strobe writes
-  // need a B slot but no partition credit and never reach the write queue.
-  logic                aux_ready_q;
-  logic [NUM_PART-1:0] part_ready;
-  logic                drain_q;
-  logic                aw_handshake;
-  logic                aw_install;
+  assign aw_live.id = s_axi_awid;
+  assign aw_live.part = s_axi_awuser;
+  assign aw_live.addr = aw_dram_addr;
+  assign aw_live.error = aw_slverr || aw_out_of_range;
+  assign aw_live.resp = aw_slverr ? AXI_RESP_SLVERR
+                      : (aw_out_of_range ? AXI_RESP_DECERR : AXI_RESP_OKAY);
+  assign aw_live.len = s_axi_awlen;
 
-  assign s_axi_awready = !drain_q && s_axi_awvalid && s_axi_wvalid
-      && ((aw_error || aw_no_op) ? aux_ready_q : part_ready[s_axi_awuser]);
-  assign s_axi_wready = drain_q || s_axi_awready;
-  assign aw_handshake = s_axi_awready;
-  assign aw_install = aw_handshake && !aw_error && !aw_no_op;
+  // HANDSHAKE AND HOLD REGISTERS
+  // AWREADY and WREADY come from flops and rise together. AW and the first W beat
+  // of a write are paired from the ports or from a hold register each. A transfer
+  // that arrives without its partner, or a pair that cannot be taken yet, waits in
+  // the hold registers, and the ready of a channel stays low while its hold register
+  // is full. Writes that bypass the queue (error, all-zero strobe, or after a fatal
+  // PHY error) need a B slot but no partition credit.
+  logic                         awready_q;
+  logic                         awready_d;
+  logic                         wready_q;
+  logic                         wready_d;
+  logic                         aw_handshake;
+  logic                         w_handshake;
+  logic                         w_first;  // first beat of a write, not a drained beat
+  logic                         aw_hold_valid_q;
+  logic                         aw_hold_valid_d;
+  aw_request_t                  aw_hold_q;
+  logic                         w_hold_valid_q;
+  logic                         w_hold_valid_d;
+  logic        [AXI_DATA_W-1:0] w_hold_data_q;
+  logic        [AXI_STRB_W-1:0] w_hold_strb_q;
+  logic                         aw_present;
+  logic                         w_present;
+  logic                         pair_valid;
+  aw_request_t                  pair;
+  logic        [AXI_DATA_W-1:0] pair_data;
+  logic        [AXI_STRB_W-1:0] pair_strb;
+  logic                         pair_no_op;
+  logic                         pair_bypass;
+  logic                         pair_done;  // B slot complete when the write is taken
+  logic        [           1:0] pair_resp;
+  logic                         write_take;
+  logic                         aw_install;
+  logic                         aux_ready_q;
+  logic                         aux_ready_d;
+  logic        [  NUM_PART-1:0] part_ready;
+  logic                         drain_q;
+  logic                         drain_d;
+
+  assign s_axi_awready = awready_q;
+  assign s_axi_wready = wready_q;
+  assign aw_handshake = s_axi_awvalid && awready_q;
+  assign w_handshake = s_axi_wvalid && wready_q;
+  assign w_first = w_handshake && !drain_q;
+
+  assign aw_present = aw_hold_valid_q || aw_handshake;
+  assign w_present = w_hold_valid_q || w_first;
+  assign pair_valid = aw_present && w_present;
+  assign pair = aw_hold_valid_q ? aw_hold_q : aw_live;
+  assign pair_data = w_hold_valid_q ? w_hold_data_q : s_axi_wdata;
+  assign pair_strb = w_hold_valid_q ? w_hold_strb_q : s_axi_wstrb;
+  assign pair_no_op = pair_strb == '0;
+  assign pair_bypass = pair.error || pair_no_op || phy_fatal_i;
+  assign pair_done = pair.error ? pair.len == '0 : pair_bypass;
+  assign pair_resp = phy_fatal_i ? AXI_RESP_SLVERR : pair.resp;
+
+  assign write_take = pair_valid && (pair_bypass ? aux_ready_q : part_ready[pair.part]);
+  assign aw_install = write_take && !pair_bypass;
+
+  assign aw_hold_valid_d = aw_present && !write_take;
+  assign w_hold_valid_d = w_present && !write_take;
+  assign awready_d = enable_i && !aw_hold_valid_d && !drain_d;
+  assign wready_d = enable_i && (drain_d || !w_hold_valid_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awready_q <= 1'b0;
+      wready_q <= 1'b0;
+      aw_hold_valid_q <= 1'b0;
+      w_hold_valid_q <= 1'b0;
+    end else begin
+      awready_q <= awready_d;
+      wready_q <= wready_d;
+      aw_hold_valid_q <= aw_hold_valid_d;
+      w_hold_valid_q <= w_hold_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_handshake && !write_take) begin
+      aw_hold_q <= aw_live;
+    end
+    if (w_first && !write_take) begin
+      w_hold_data_q <= s_axi_wdata;
+      w_hold_strb_q <= s_axi_wstrb;
+    end
+  end
 
   // ERROR BEAT DRAIN
+  // The beats after the first of an error write are taken and dropped.
   logic [         7:0] drain_left_q;
   logic [B_SLOT_W-1:0] drain_slot_q;
   logic                drain_beat;
   logic                drain_last;
   logic                drain_start;
-  logic                drain_d;
   logic [B_SLOT_W-1:0] b_wr_ptr_q;
 
-  assign drain_beat = drain_q && s_axi_wvalid;
+  assign drain_beat = drain_q && w_handshake;
   assign drain_last = drain_beat && drain_left_q == 8'd1;
-  assign drain_start = aw_handshake && aw_error && s_axi_awlen != '0;
+  assign drain_start = write_take && pair.error && pair.len != '0;
   assign drain_d = drain_start || (drain_q && !drain_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +188,7 @@ module qdc_fe_write
     end else begin
       drain_q <= drain_d;
       if (drain_start) begin
-        drain_left_q <= s_axi_awlen;
+        drain_left_q <= pair.len;
         drain_slot_q <= b_wr_ptr_q;
       end else if (drain_beat) begin
         drain_left_q <= drain_left_q - 8'd1;
@@ -150,18 +235,18 @@ module qdc_fe_write
         inst_data_q[0] <= inst_data_q[1];
         inst_slot_q[0] <= inst_slot_q[1];
       end else begin
-        inst_part_q[0] <= s_axi_awuser;
-        inst_addr_q[0] <= aw_dram_addr;
-        inst_strb_q[0] <= s_axi_wstrb;
-        inst_data_q[0] <= s_axi_wdata;
+        inst_part_q[0] <= pair.part;
+        inst_addr_q[0] <= pair.addr;
+        inst_strb_q[0] <= pair_strb;
+        inst_data_q[0] <= pair_data;
         inst_slot_q[0] <= b_wr_ptr_q;
       end
     end
     if (load_tail) begin
-      inst_part_q[1] <= s_axi_awuser;
-      inst_addr_q[1] <= aw_dram_addr;
-      inst_strb_q[1] <= s_axi_wstrb;
-      inst_data_q[1] <= s_axi_wdata;
+      inst_part_q[1] <= pair.part;
+      inst_addr_q[1] <= pair.addr;
+      inst_strb_q[1] <= pair_strb;
+      inst_data_q[1] <= pair_data;
       inst_slot_q[1] <= b_wr_ptr_q;
     end
   end
@@ -191,7 +276,7 @@ module qdc_fe_write
 
   assign b_move = b_stored_q != '0 && b_done_q[b_rd_ptr_q] && (!b_valid_q || s_axi_bready);
   assign b_pop = b_valid_q && s_axi_bready;
-  assign b_pending_d = b_pending_q + B_COUNT_W'(aw_handshake) - B_COUNT_W'(b_pop);
+  assign b_pending_d = b_pending_q + B_COUNT_W'(write_take) - B_COUNT_W'(b_pop);
   assign b_room_next = b_pending_d < B_COUNT_W'(BFIFO_DEPTH);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -203,8 +288,8 @@ module qdc_fe_write
       b_pending_q <= '0;
       b_valid_q <= 1'b0;
     end else begin
-      if (aw_handshake) begin
-        b_done_q[b_wr_ptr_q] <= aw_error ? s_axi_awlen == '0 : aw_no_op;
+      if (write_take) begin
+        b_done_q[b_wr_ptr_q] <= pair_done;
         b_wr_ptr_q <= b_wr_ptr_q + B_SLOT_W'(1);
       end
       if (inst_pop) begin
@@ -216,7 +301,7 @@ module qdc_fe_write
       if (b_move) begin
         b_rd_ptr_q <= b_rd_ptr_q + B_SLOT_W'(1);
       end
-      b_stored_q  <= b_stored_q + B_COUNT_W'(aw_handshake) - B_COUNT_W'(b_move);
+      b_stored_q  <= b_stored_q + B_COUNT_W'(write_take) - B_COUNT_W'(b_move);
       b_pending_q <= b_pending_d;
       if (b_move) begin
         b_valid_q <= 1'b1;
@@ -227,9 +312,9 @@ module qdc_fe_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (aw_handshake) begin
-      b_id_q[b_wr_ptr_q]   <= s_axi_awid;
-      b_resp_q[b_wr_ptr_q] <= aw_resp;
+    if (write_take) begin
+      b_id_q[b_wr_ptr_q]   <= pair.id;
+      b_resp_q[b_wr_ptr_q] <= pair_resp;
     end
     if (b_move) begin
       b_out_id_q   <= b_id_q[b_rd_ptr_q];
@@ -276,28 +361,33 @@ module qdc_fe_write
       .SIZE     (WQ_HOST),
       .RESERVE_W(RESERVE_W)
   ) u_credit (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .enable_i       (enable_i),
-      .reserve_i      (reserve),
-      .capped_i       (capped_i),
-      .act_limited_i  (act_limited_i),
-      .alloc_valid_i  (aw_install),
-      .alloc_part_i   (s_axi_awuser),
-      .release_valid_i({wq_fe_release_i.merge_valid, wq_fe_release_i.free_valid}),
-      .release_part_i ({wq_fe_release_i.merge_part, wq_fe_release_i.free_part}),
-      .room_next_i    (room_next),
-      .part_ready_o   (part_ready)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable_i),
+      .reserve_i       (reserve),
+      .capped_i        (capped_i),
+      .act_limited_i   (act_limited_i),
+      .alloc_valid_i   (aw_install),
+      .alloc_part_i    (pair.part),
+      .release_valid_i ({wq_fe_release_i.merge_valid, wq_fe_release_i.free_valid}),
+      .release_part_i  ({wq_fe_release_i.merge_part, wq_fe_release_i.free_part}),
+      .room_next_i     (room_next),
+      .port_open_next_i(awready_d && wready_d),
+      .port_any_next_i (phy_fatal_i && aux_ready_d),
+      .part_ready_o    (part_ready),
+      .port_ready_o    (wr_part_ready_o)
   );
+
+  // After a fatal PHY error every write bypasses the queue, so the port bits need
+  // only a B slot.
+  assign aux_ready_d = enable_i && b_room_next && !drain_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aux_ready_q <= 1'b0;
     end else begin
-      aux_ready_q <= enable_i && b_room_next && !drain_d;
+      aux_ready_q <= aux_ready_d;
     end
   end
-
-  assign wr_part_ready_o = part_ready;
 
 endmodule

@@ -16,7 +16,10 @@ module qdc_part_credit
     input logic [1:0] release_valid_i,
     input logic [1:0][PART_W-1:0] release_part_i,
     input logic room_next_i,  // physical resources free next cycle
-    output logic [NUM_PART-1:0] part_ready_o
+    input logic port_open_next_i,  // the channel's AXI ready is high next cycle
+    input logic port_any_next_i,  // every partition may present next cycle
+    output logic [NUM_PART-1:0] part_ready_o,
+    output logic [NUM_PART-1:0] port_ready_o
 );
 
   localparam int unsigned NUM_RELEASE = 2;
@@ -33,6 +36,8 @@ module qdc_part_credit
   logic                                     pool_open_d;
   logic        [NUM_PART-1:0]               part_ready_d;
   logic        [NUM_PART-1:0]               part_ready_q;
+  logic        [NUM_PART-1:0]               port_ready_d;
+  logic        [NUM_PART-1:0]               port_ready_q;
 
   // NEXT OCCUPANCY
   // The accepted request arrives late in the cycle, so both outcomes are formed from
@@ -111,14 +116,21 @@ module qdc_part_credit
     end
   end
 
+  // The port copy is set only while the channel will take a request, so a set
+  // port bit also promises the AXI handshake.
+  assign port_ready_d = (part_ready_d | {NUM_PART{port_any_next_i}}) & {NUM_PART{port_open_next_i}};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_ready_q <= '0;
+      port_ready_q <= '0;
     end else begin
       part_ready_q <= part_ready_d;
+      port_ready_q <= port_ready_d;
     end
   end
 
   assign part_ready_o = part_ready_q;
+  assign port_ready_o = port_ready_q;
 
 endmodule

@@ -98,10 +98,6 @@ module qdc_axi_frontend_checker
       {s_axi_bid, s_axi_bresp}
   ));
 
-  a_aw_with_w :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    s_axi_awready |-> s_axi_awvalid && s_axi_wvalid && s_axi_wready);
-
   a_install_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fe_wq_install_o.valid && !wq_fe_install_ready_i) |=> fe_wq_install_o.valid
@@ -112,7 +108,8 @@ module qdc_axi_frontend_checker
   // ENABLE
   a_idle_when_disabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    !enable |=> !s_axi_arready && !s_axi_awready && rd_part_ready_o == '0 && wr_part_ready_o == '0);
+    !enable |=> !s_axi_arready && !s_axi_awready && !s_axi_wready
+        && rd_part_ready_o == '0 && wr_part_ready_o == '0);
 
   // READY-BIT PROMISE
   a_rd_promise :
@@ -139,11 +136,13 @@ module qdc_axi_frontend_checker
     (s_axi_rvalid && phy_fatal_i && !r_stalled_q) |-> s_axi_rresp == AXI_RESP_SLVERR);
 
   // B ORDER
-  // A shadow FIFO of accepted write IDs, so B must come back in acceptance order.
+  // A shadow FIFO of accepted write IDs, so B must come back in acceptance order. A
+  // write accepted after the fatal PHY error must complete with SLVERR.
   localparam int unsigned SHADOW_DEPTH = 2 * BFIFO_DEPTH;
   localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
 
   logic [SHADOW_DEPTH-1:0][AXI_ID_W-1:0] shadow_id_q;
+  logic [SHADOW_DEPTH-1:0]               shadow_fatal_q;
   logic [    SHADOW_W-1:0]               shadow_head_q;
   logic [    SHADOW_W-1:0]               shadow_tail_q;
   logic [      SHADOW_W:0]               shadow_count_q;
@@ -156,6 +155,7 @@ module qdc_axi_frontend_checker
     end else begin
       if (s_axi_awvalid && s_axi_awready) begin
         shadow_id_q[shadow_tail_q] <= s_axi_awid;
+        shadow_fatal_q[shadow_tail_q] <= phy_fatal_i;
         shadow_tail_q <= shadow_tail_q + SHADOW_W'(1);
       end
       if (s_axi_bvalid && s_axi_bready) begin
@@ -173,9 +173,14 @@ module qdc_axi_frontend_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_bvalid && s_axi_bready) |-> s_axi_bid == shadow_id_q[shadow_head_q]);
 
+  a_b_after_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (s_axi_bvalid && s_axi_bready && shadow_fatal_q[shadow_head_q]) |-> s_axi_bresp == AXI_RESP_SLVERR);
+
+  // One accepted write may wait at the head of the channel beside a full B FIFO.
   a_b_fifo_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    shadow_count_q <= (SHADOW_W + 1)'(BFIFO_DEPTH));
+    shadow_count_q <= (SHADOW_W + 1)'(BFIFO_DEPTH + 1));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

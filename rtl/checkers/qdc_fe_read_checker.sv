@@ -1,15 +1,25 @@
-// Assertions for the host read index free list.
+// Assertions for the AR hold register, the ready-bit promise and the host read index free list.
 /* verilator lint_off UNUSEDSIGNAL */
 module qdc_fe_read_checker
   import qdc_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                ar_handshake,
-    input logic [ RQ_HOST-1:0] free_q,
-    input logic [ RQ_HOST-1:0] alloc_onehot,
-    input logic                rb_fe_release_valid_i,
-    input logic [RQ_IDX_W-1:0] rb_fe_release_idx_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  enable_i,
+    input logic [  AXI_ID_W-1:0] s_axi_arid,
+    input logic [AXI_USER_W-1:0] s_axi_aruser,
+    input logic                  s_axi_arvalid,
+    input logic                  s_axi_arready,
+    input logic [  NUM_PART-1:0] rd_part_ready_o,
+    input logic                  ar_handshake,
+    input logic                  ar_take,
+    input logic                  hold_valid_q,
+    input logic [  AXI_ID_W-1:0] head_id,
+    input logic [    PART_W-1:0] head_part,
+    input logic [   RQ_HOST-1:0] free_q,
+    input logic [   RQ_HOST-1:0] alloc_onehot,
+    input logic                  rb_fe_release_valid_i,
+    input logic [  RQ_IDX_W-1:0] rb_fe_release_idx_i
 );
 
   // START OF CHECKS
@@ -29,8 +39,69 @@ module qdc_fe_read_checker
   // The properties are disabled by the reset that the design uses asynchronously.
   /* verilator lint_off SYNCASYNCNET */
 
+  // READY-BIT PROMISE
+  // A set bit means the request is taken at the port and leaves the channel head in
+  // the same cycle, so it can never block the requests behind it.
+  a_promise_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (s_axi_arvalid && rd_part_ready_o[s_axi_aruser]) |-> ar_handshake && ar_take);
+
+  a_port_bits_need_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    rd_part_ready_o != '0 |-> s_axi_arready);
+
+  a_ready_needs_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !enable_i |=> !s_axi_arready && rd_part_ready_o == '0);
+
+  // HOLD REGISTER
+  // A shadow of the request taken at the port and not yet taken from the head. At
+  // most one may wait, and the head must hand out exactly that request next.
+  logic [AXI_ID_W-1:0] shadow_id_q;
+  logic [  PART_W-1:0] shadow_part_q;
+  logic [         1:0] shadow_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_count_q <= '0;
+    end else begin
+      shadow_count_q <= shadow_count_q + 2'(ar_handshake) - 2'(ar_take);
+      if (ar_handshake && !ar_take) begin
+        shadow_id_q   <= s_axi_arid;
+        shadow_part_q <= PART_W'(s_axi_aruser);
+      end
+    end
+  end
+
+  a_hold_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ar_handshake |-> !hold_valid_q);
+
+  a_hold_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    shadow_count_q == 2'(hold_valid_q));
+
+  a_take_needs_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ar_take |-> hold_valid_q || ar_handshake);
+
+  a_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (hold_valid_q && !ar_take) |=> hold_valid_q && $stable(
+      {head_id, head_part}
+  ));
+
+  a_take_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (ar_take && shadow_count_q != '0) |-> head_id == shadow_id_q && head_part == shadow_part_q);
+
+  a_take_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (ar_take && shadow_count_q == '0) |-> head_id == s_axi_arid && head_part == PART_W'(s_axi_aruser));
+
+  // FREE LIST
   a_alloc_from_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) ar_handshake |-> $onehot(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) ar_take |-> $onehot(
       alloc_onehot
   ) && (alloc_onehot & ~free_q) == '0);
 

@@ -1,13 +1,32 @@
-// Assertions for the write install stage, the error-beat drain and the B FIFO.
+// Assertions for the AW and W hold registers, the write install stage, the error-beat drain and the B FIFO.
 /* verilator lint_off UNUSEDSIGNAL */
 module qdc_fe_write_checker
   import qdc_pkg::*;
 (
     input logic                             clk_i,
     input logic                             rst_ni,
-    input logic                             aw_handshake,
-    input logic                             aw_install,
+    input logic                             enable_i,
+    input logic                             phy_fatal_i,
+    input logic [             AXI_ID_W-1:0] s_axi_awid,
+    input logic [           AXI_USER_W-1:0] s_axi_awuser,
+    input logic                             s_axi_awvalid,
     input logic                             s_axi_awready,
+    input logic [           AXI_DATA_W-1:0] s_axi_wdata,
+    input logic [           AXI_STRB_W-1:0] s_axi_wstrb,
+    input logic                             s_axi_wvalid,
+    input logic                             s_axi_wready,
+    input logic [             NUM_PART-1:0] wr_part_ready_o,
+    input logic                             aw_handshake,
+    input logic                             w_first,
+    input logic                             write_take,
+    input logic                             aw_install,
+    input logic                             aw_hold_valid_q,
+    input logic                             w_hold_valid_q,
+    input logic [             AXI_ID_W-1:0] pair_id,
+    input logic [               PART_W-1:0] pair_part,
+    input logic [           AXI_DATA_W-1:0] pair_data,
+    input logic [           AXI_STRB_W-1:0] pair_strb,
+    input logic [                      1:0] pair_resp,
     input logic                             drain_q,
     input logic                             inst_pop,
     input logic [                      1:0] inst_valid_q,
@@ -34,6 +53,98 @@ module qdc_fe_write_checker
   // The properties are disabled by the reset that the design uses asynchronously.
   /* verilator lint_off SYNCASYNCNET */
 
+  // READY OUTPUTS AND PROMISE
+  a_promise_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (s_axi_awvalid && s_axi_wvalid && wr_part_ready_o[s_axi_awuser])
+        |-> aw_handshake && w_first && write_take);
+
+  a_port_bits_need_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    wr_part_ready_o != '0 |-> s_axi_awready && s_axi_wready && !drain_q);
+
+  a_ready_together :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (!aw_hold_valid_q && !w_hold_valid_q && !drain_q) |-> s_axi_awready == s_axi_wready);
+
+  a_ready_needs_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !enable_i |=> !s_axi_awready && !s_axi_wready && wr_part_ready_o == '0);
+
+  // HOLD REGISTERS
+  // Shadows of the AW and the first W beat taken at the ports and not yet taken as a
+  // pair. At most one of each may wait, and the pair must be made of exactly those.
+  logic [  AXI_ID_W-1:0] shadow_id_q;
+  logic [    PART_W-1:0] shadow_part_q;
+  logic [AXI_DATA_W-1:0] shadow_data_q;
+  logic [AXI_STRB_W-1:0] shadow_strb_q;
+  logic [           1:0] shadow_aw_count_q;
+  logic [           1:0] shadow_w_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_aw_count_q <= '0;
+      shadow_w_count_q  <= '0;
+    end else begin
+      shadow_aw_count_q <= shadow_aw_count_q + 2'(aw_handshake) - 2'(write_take);
+      shadow_w_count_q  <= shadow_w_count_q + 2'(w_first) - 2'(write_take);
+      if (aw_handshake && !write_take) begin
+        shadow_id_q   <= s_axi_awid;
+        shadow_part_q <= PART_W'(s_axi_awuser);
+      end
+      if (w_first && !write_take) begin
+        shadow_data_q <= s_axi_wdata;
+        shadow_strb_q <= s_axi_wstrb;
+      end
+    end
+  end
+
+  a_aw_hold_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    aw_handshake |-> !aw_hold_valid_q);
+
+  a_w_hold_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    w_first |-> !w_hold_valid_q);
+
+  a_hold_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    shadow_aw_count_q == 2'(aw_hold_valid_q) && shadow_w_count_q == 2'(w_hold_valid_q));
+
+  a_take_needs_pair :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    write_take |-> (aw_hold_valid_q || aw_handshake) && (w_hold_valid_q || w_first));
+
+  a_aw_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (aw_hold_valid_q && !write_take) |=> aw_hold_valid_q && $stable(
+      {pair_id, pair_part}
+  ));
+
+  a_w_hold_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (w_hold_valid_q && !write_take) |=> w_hold_valid_q && $stable(
+      {pair_data, pair_strb}
+  ));
+
+  a_pair_aw_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    write_take |-> (shadow_aw_count_q != '0
+        ? pair_id == shadow_id_q && pair_part == shadow_part_q
+        : pair_id == s_axi_awid && pair_part == PART_W'(s_axi_awuser)));
+
+  a_pair_w_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    write_take |-> (shadow_w_count_q != '0
+        ? pair_data == shadow_data_q && pair_strb == shadow_strb_q
+        : pair_data == s_axi_wdata && pair_strb == s_axi_wstrb));
+
+  // FATAL PHY ERROR
+  a_fatal_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (write_take && phy_fatal_i) |-> !aw_install && pair_resp == AXI_RESP_SLVERR);
+
+  // INSTALL STAGE, DRAIN AND B FIFO
   a_install_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     aw_install |-> !inst_valid_q[1] || inst_pop);
@@ -42,10 +153,10 @@ module qdc_fe_write_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) inst_valid_q[1] |-> inst_valid_q[0]);
 
   a_no_aw_in_drain :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) drain_q |-> !s_axi_awready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) drain_q |-> !s_axi_awready && !write_take);
 
   a_b_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) aw_handshake |-> b_pending_q < ($clog2(
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) write_take |-> b_pending_q < ($clog2(
       BFIFO_DEPTH + 1
   ))'(BFIFO_DEPTH));
 

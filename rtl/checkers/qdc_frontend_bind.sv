@@ -44,7 +44,17 @@ bind qdc_axi_frontend qdc_axi_frontend_checker u_qdc_axi_frontend_checker (
 bind qdc_fe_read qdc_fe_read_checker u_qdc_fe_read_checker (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .enable_i             (enable_i),
+    .s_axi_arid           (s_axi_arid),
+    .s_axi_aruser         (s_axi_aruser),
+    .s_axi_arvalid        (s_axi_arvalid),
+    .s_axi_arready        (s_axi_arready),
+    .rd_part_ready_o      (rd_part_ready_o),
     .ar_handshake         (ar_handshake),
+    .ar_take              (ar_take),
+    .hold_valid_q         (hold_valid_q),
+    .head_id              (head.id),
+    .head_part            (head.part),
     .free_q               (free_q),
     .alloc_onehot         (alloc_onehot),
     .rb_fe_release_valid_i(rb_fe_release_valid_i),
@@ -52,32 +62,54 @@ bind qdc_fe_read qdc_fe_read_checker u_qdc_fe_read_checker (
 );
 
 bind qdc_fe_write qdc_fe_write_checker u_qdc_fe_write_checker (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .aw_handshake (aw_handshake),
-    .aw_install   (aw_install),
-    .s_axi_awready(s_axi_awready),
-    .drain_q      (drain_q),
-    .inst_pop     (inst_pop),
-    .inst_valid_q (inst_valid_q),
-    .b_pending_q  (b_pending_q),
-    .b_stored_q   (b_stored_q),
-    .free_count_q (free_count_q),
-    .free_base    (free_base)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .enable_i       (enable_i),
+    .phy_fatal_i    (phy_fatal_i),
+    .s_axi_awid     (s_axi_awid),
+    .s_axi_awuser   (s_axi_awuser),
+    .s_axi_awvalid  (s_axi_awvalid),
+    .s_axi_awready  (s_axi_awready),
+    .s_axi_wdata    (s_axi_wdata),
+    .s_axi_wstrb    (s_axi_wstrb),
+    .s_axi_wvalid   (s_axi_wvalid),
+    .s_axi_wready   (s_axi_wready),
+    .wr_part_ready_o(wr_part_ready_o),
+    .aw_handshake   (aw_handshake),
+    .w_first        (w_first),
+    .write_take     (write_take),
+    .aw_install     (aw_install),
+    .aw_hold_valid_q(aw_hold_valid_q),
+    .w_hold_valid_q (w_hold_valid_q),
+    .pair_id        (pair.id),
+    .pair_part      (pair.part),
+    .pair_data      (pair_data),
+    .pair_strb      (pair_strb),
+    .pair_resp      (pair_resp),
+    .drain_q        (drain_q),
+    .inst_pop       (inst_pop),
+    .inst_valid_q   (inst_valid_q),
+    .b_pending_q    (b_pending_q),
+    .b_stored_q     (b_stored_q),
+    .free_count_q   (free_count_q),
+    .free_base      (free_base)
 );
 
 bind qdc_part_credit qdc_part_credit_checker #(
     .SIZE(SIZE)
 ) u_qdc_part_credit_checker (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .alloc_valid_i  (alloc_valid_i),
-    .alloc_part_i   (alloc_part_i),
-    .release_valid_i(release_valid_i),
-    .release_part_i (release_part_i),
-    .room_next_i    (room_next_i),
-    .part_ready_o   (part_ready_o),
-    .occupancy_q    (occupancy_q)
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .alloc_valid_i   (alloc_valid_i),
+    .alloc_part_i    (alloc_part_i),
+    .release_valid_i (release_valid_i),
+    .release_part_i  (release_part_i),
+    .room_next_i     (room_next_i),
+    .port_open_next_i(port_open_next_i),
+    .port_any_next_i (port_any_next_i),
+    .part_ready_o    (part_ready_o),
+    .port_ready_o    (port_ready_o),
+    .occupancy_q     (occupancy_q)
 );
 
 bind qdc_return_buffer qdc_return_buffer_checker #(

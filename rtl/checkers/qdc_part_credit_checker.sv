@@ -12,7 +12,10 @@ module qdc_part_credit_checker
     input logic [         1:0]               release_valid_i,
     input logic [         1:0][  PART_W-1:0] release_part_i,
     input logic                              room_next_i,
+    input logic                              port_open_next_i,
+    input logic                              port_any_next_i,
     input logic [NUM_PART-1:0]               part_ready_o,
+    input logic [NUM_PART-1:0]               port_ready_o,
     input logic [NUM_PART-1:0][QCOUNT_W-1:0] occupancy_q
 );
 
@@ -64,6 +67,18 @@ module qdc_part_credit_checker
 
   a_ready_needs_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !room_next_i |=> part_ready_o == '0);
+
+  // A port bit is a copy of the credit bit, unless every partition was opened.
+  a_port_within_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !port_any_next_i |=> (port_ready_o & ~part_ready_o) == '0);
+
+  a_port_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !port_open_next_i |=> port_ready_o == '0);
+
+  // An allocation is only made against a set credit bit, so one request a cycle is covered.
+  a_alloc_with_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) alloc_valid_i |-> part_ready_o[alloc_part_i]);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
