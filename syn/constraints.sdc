@@ -75,6 +75,18 @@ proc port_delays {clock period inputs outputs} {
 port_delays clk $clk_period $core_input $core_output
 port_delays pclk $pclk_period $apb_input $apb_output
 
+# READY OUTPUTS
+# ARREADY, AWREADY, WREADY and the partition ready vectors leave from flops, and
+# the mesh decides what to present from them in the same cycle. They get the
+# larger share of the cycle outside the block, which also makes any path from an
+# input port to them fail timing.
+set ready_output_max_fraction 0.60
+set ready_ports [get_ports -quiet {s_axi_arready s_axi_awready s_axi_wready rd_part_ready* wr_part_ready*}]
+if {[llength $ready_ports] > 0} {
+  set_output_delay -clock clk -max [expr {$clk_period * $ready_output_max_fraction}] $ready_ports
+  set_output_delay -clock clk -min [expr {$clk_period * $output_min_fraction}] $ready_ports
+}
+
 # CLOCK CROSSING
 # The only paths between clk and pclk are the register block's handshake
 # signals, apb_regs_* into the core and regs_apb_* back to the APB side. Each
