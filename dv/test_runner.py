@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 REPO = DV.parent
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top"))
+BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top")).resolve()
 FILELIST = Path(os.environ.get("QDC_FILELIST", REPO / "rtl" / "qdc_ddrc.f"))
 SEED = int(os.environ.get("QDC_SEED", "1"))
 RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
@@ -35,6 +35,13 @@ TESTS = {
         "test_throughput_random_read",
         "test_throughput_sequential_read",
         "test_throughput_read_write",
+    ],
+    "test_frontend": [
+        "test_held_read",
+        "test_held_write",
+        "test_aw_before_w",
+        "test_w_before_aw",
+        "test_writes_after_phy_fatal",
     ],
 }
 
