@@ -39,6 +39,7 @@ TESTS = {
     "test_frontend": [
         "test_held_read",
         "test_held_write",
+        "test_raw_requests_mix",
         "test_aw_before_w",
         "test_w_before_aw",
         "test_writes_after_phy_fatal",

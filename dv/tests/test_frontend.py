@@ -4,9 +4,10 @@ from collections import deque
 from types import SimpleNamespace
 
 import cocotb
+from cocotb.triggers import RisingEdge
 from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 
-from qdc_tb.env import REG_STATUS, STATUS_PHY_FATAL, TopEnv, value_of
+from qdc_tb.env import REG_STATUS, STATUS_PHY_FATAL, Config, TopEnv, value_of
 from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
@@ -26,6 +27,24 @@ class FrontendEnv(TopEnv):
         self.split_w = deque()  # cycles of W beats taken alone
         self.split_requests = deque()  # requests whose W is still to be presented
         self.quiet = SimpleNamespace(value=0)
+
+    def count_unpromised(self):
+        """Counts requests accepted in a cycle in which their partition's bit was clear."""
+        self.unpromised = {"read": 0, "write": 0}
+        cocotb.start_soon(self._count_unpromised())
+
+    async def _count_unpromised(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if self.in_reset:
+                continue
+            if value_of(dut.s_axi_arvalid) and value_of(dut.s_axi_arready):
+                if not (value_of(dut.rd_part_ready) >> value_of(dut.s_axi_aruser)) & 1:
+                    self.unpromised["read"] += 1
+            if value_of(dut.s_axi_awvalid) and value_of(dut.s_axi_awready):
+                if not (value_of(dut.wr_part_ready) >> value_of(dut.s_axi_awuser)) & 1:
+                    self.unpromised["write"] += 1
 
     def present_aw(self, request):
         self.presented_aw.append(request)
@@ -77,8 +96,8 @@ class FrontendEnv(TopEnv):
             self.handles = handles
 
 
-async def start(dut, seed=SEED):
-    env = FrontendEnv(dut, seed=seed)
+async def start(dut, config=None, seed=SEED):
+    env = FrontendEnv(dut, config, seed)
     await env.start()
     await env.bring_up()
     return env
@@ -216,6 +235,37 @@ async def test_held_write(dut):
     await env.wait(reads)
     for line, read in zip(lines, reads):
         assert read.data == env.tlm.newest(line), f"line {line:#x} after the held write"
+
+
+@cocotb.test()
+async def test_raw_requests_mix(dut):
+    # Requests presented whatever their partition's bit says, beside partitions with reserves
+    config = Config(reserves=(6, 0, 3, 0, 0, 8) + (0,) * 10)
+    env = await start(dut, config)
+    env.count_unpromised()
+    rng = random.Random(SEED + 240)
+    env.set_backpressure(r_ready_percent=40, b_ready_percent=40)
+    hot = [rng.randrange(env.config.capacity) for _ in range(16)]
+    spread = [rng.randrange(env.config.capacity) for _ in range(300)]
+    for _ in range(1200):
+        line = rng.choice(hot + spread)
+        part = rng.choice((0, 1, 2, 5, 9, 9, 9))
+        raw = rng.random() < 0.6
+        if rng.random() < 0.45:
+            strb = STRB_ALL if rng.random() < 0.7 else rng.randrange(0, STRB_ALL)
+            env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=rng.randrange(16), part=part, raw=raw)
+        else:
+            env.read(line_addr(line), rid=rng.randrange(16), part=part, raw=raw)
+        while len(env.pending_ar) + len(env.pending_aw) > 16:
+            await env.cycles(1)
+    await env.drain()
+    env.set_backpressure()
+    cocotb.log.info("accepted with the partition bit clear: %s", env.unpromised)
+    assert env.unpromised["read"] > 20 and env.unpromised["write"] > 20, "too few requests took the hold path"
+    reads = [env.read(line_addr(line), rid=0x7F) for line in hot]
+    await env.wait(reads)
+    for line, read in zip(hot, reads):
+        assert read.data == env.tlm.newest(line), f"final contents of line {line:#x}"
 
 
 # AW AND W APART
