@@ -287,6 +287,16 @@ async def split_write(dut, aw_first):
             env.present_w(request)
             await wait_until(env, lambda: env.split_w, 20, "W accepted alone")
 
+        # With its valid low, the taken channel carries other values, which must not be used
+        if aw_first:
+            dut.s_axi_awid.value = rng.randrange(256)
+            dut.s_axi_awaddr.value = rng.getrandbits(40)
+            dut.s_axi_awlen.value = rng.randrange(256)
+            dut.s_axi_awuser.value = rng.randrange(16)
+        else:
+            dut.s_axi_wdata.value = rng.getrandbits(512)
+            dut.s_axi_wstrb.value = rng.getrandbits(64)
+
         # The ready output of the channel that was taken falls, the other stays high
         def expect():
             now = ports(dut)
