@@ -159,6 +159,9 @@ module qdc_regs
   localparam int unsigned CL_MAX = 80;
   localparam int unsigned CWL_MIN = 32;
   localparam int unsigned CWL_MAX = 72;
+  localparam int unsigned RH_THRESHOLD_W = 16;
+  localparam int unsigned RH_THRESHOLD_MIN = 1;
+  localparam int unsigned RH_THRESHOLD_MAX = 16383;
   localparam int unsigned RESERVE_SUM_MAX = RQ_HOST;
   localparam int unsigned RESERVE_SUM_W = $clog2(NUM_PART * 64);
   localparam int unsigned PART_IDX_LSB = 2;
@@ -356,6 +359,7 @@ module qdc_regs
   logic                       wr_part_commit;
   logic                       wr_part_cfg;
   tim_cas_reg_t               wdata_cas;
+  logic [RH_THRESHOLD_W-1:0] wdata_threshold;
   // Reserved bits of the write data are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   addr_map_reg_t              wdata_map;
@@ -366,6 +370,7 @@ module qdc_regs
                        (apb_regs_addr[PART_IDX_LSB-1:0] == '0);
   assign part_index = apb_regs_addr[PART_IDX_LSB+:PART_W];
   assign wdata_cas = tim_cas_reg_t'(apb_regs_wdata);
+  assign wdata_threshold = apb_regs_wdata[RH_THRESHOLD_W-1:0];
   assign wdata_map = addr_map_reg_t'(apb_regs_wdata);
 
   always_comb begin
@@ -391,6 +396,9 @@ module qdc_regs
                     (wdata_cas.cwl < TCK_W'(CWL_MIN)) || (wdata_cas.cwl > TCK_W'(CWL_MAX));
     end else if (apb_regs_addr == REG_ADDR_MAP) begin
       value_error = (wdata_map.row_bits < 5'(ROW_BITS_MIN)) || (wdata_map.row_bits > 5'(ROW_W));
+    end else if (apb_regs_addr == REG_RH_CFG) begin
+      value_error = (wdata_threshold < RH_THRESHOLD_W'(RH_THRESHOLD_MIN)) ||
+                    (wdata_threshold > RH_THRESHOLD_W'(RH_THRESHOLD_MAX));
     end
   end
 

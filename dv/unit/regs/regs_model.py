@@ -135,6 +135,7 @@ RESERVE_SUM_MAX = 60
 CL_RANGE = (32, 80)
 CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
+RH_THRESHOLD_RANGE = (1, 16383)
 
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
@@ -225,6 +226,8 @@ class RegModel:
                 row_bits = data & 0x1F
                 if not ROW_BITS_RANGE[0] <= row_bits <= ROW_BITS_RANGE[1]:
                     return True
+        if reg.name == "RH_CFG" and not RH_THRESHOLD_RANGE[0] <= data & 0xFFFF <= RH_THRESHOLD_RANGE[1]:
+            return True
         if reg.access == "W1C":
             self.int_status &= ~data & reg.mask
         elif reg.access == "COMMIT":

@@ -105,6 +105,8 @@ def legal_value(reg, rng):
         value = (value & ~0xFFFF) | rng.randint(*rm.CWL_RANGE) << 8 | rng.randint(*rm.CL_RANGE)
     if reg.name == "ADDR_MAP":
         value = (value & ~0x1F) | rng.randint(*rm.ROW_BITS_RANGE)
+    if reg.name == "RH_CFG":
+        value = (value & ~0xFFFF) | rng.randint(*rm.RH_THRESHOLD_RANGE)
     if reg.name == "CTRL":
         value &= ~1
     if reg.name.startswith("PART_CFG"):
@@ -168,6 +170,13 @@ async def slave_errors(dut):
     for row_bits in (9, 17, 31, 0, 10, 16):
         await env.write(amap, 0x100 | row_bits)
         await env.read(amap)
+
+    # RH_THRESHOLD limits
+    rh_cfg = rm.BY_NAME["RH_CFG"].offset
+    for threshold in (0, 16384, 0xFFFF, 1, 16383, 4096):
+        error = await env.write(rh_cfg, threshold)
+        assert error == (not 1 <= threshold <= 16383)
+        await env.read(rh_cfg)
 
     # Locked while enabled
     await env.write(rm.BY_NAME["CTRL"].offset, 1)
