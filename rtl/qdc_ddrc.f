@@ -23,6 +23,8 @@ rtl/qdc_refresh.sv
 rtl/qdc_regs.sv
 rtl/qdc_reset_sync.sv
 rtl/qdc_return_buffer.sv
+rtl/qdc_rh_table.sv
+rtl/qdc_rh_tracker.sv
 rtl/qdc_row_hit.sv
 rtl/qdc_sched_bank.sv
 rtl/qdc_sched_drain.sv

@@ -327,6 +327,20 @@ module qdc_ddrc
     .ref_sched_init_done_o(ref_sched_init_done)
   );
 
+  // ROW-HAMMER TRACKER
+  // The refresh unit takes the pending vector once it runs the RFM sequence.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_BANK-1:0] rh_ref_rfm_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qdc_rh_tracker u_rh_tracker (
+    .clk_i               (clk),
+    .rst_ni              (rst_core_n),
+    .cfg_i               (cfg),
+    .tc_issue_i          (tc_issue),
+    .rh_ref_rfm_pending_o(rh_ref_rfm_pending)
+  );
+
   // PHY INTERFACE AND ECC
   qdc_burst_t          phy_dec_burst;
   logic                enc_phy_valid;
