@@ -115,14 +115,27 @@ queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank
 column and ACT candidates. A blocked bank may still take a scheduler PRE.
 
 The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
-32 x 480 RAM per rank behind ``qdc_ram_1r1w``. A rank issues at most one ACT per cycle, because tRRD_S is at least 8,
-so each RAM takes one read-compare-write per cycle with no event queue. The ACT's word is read in the cycle after the
-ACT shows on ``tc_issue``, compared and updated in the next, and written back. A bank's word is cleared lazily: an
-RFM sets a per-bank cleared flag, and the next ACT of the bank reads the word as empty. The tracker drives a
-registered ``rh_rfm_pending[63:0]``, which is set when a count reaches RH_THRESHOLD and cleared when the RFM that
-covers the bank issues. The scheduler and the refresh unit both see it. The last ACT that can issue without seeing
-the pending bit shows on ``tc_issue`` at most five cycles after the ACT that set it, which is why tRC must exceed 48
-DRAM clocks.
+32 x 480 RAM per rank behind ``qdc_ram_1r1w`` (``qdc_rh_table``, one per rank). A rank issues at most one ACT per
+cycle, because tRRD_S is at least 8, so each RAM takes one read-compare-write per cycle with no event queue. The
+pipeline has three cycles:
+
+- Cycle 0. The ACT shows on ``tc_issue`` and its bank's word is addressed. The bank's cleared flag is sampled.
+- Cycle 1. The word arrives. Each entry compares its row, and a registered choice of entry is made: the match, or
+  else the lowest-numbered smallest count, found from all 120 pairwise count comparisons at once.
+- Cycle 2. The chosen count is incremented and written back under a one-entry write mask, and the pending bit is
+  set when the count before the increment is at least RH_THRESHOLD - 1.
+
+A bank's word is cleared lazily. An RFM sets a per-bank cleared flag, the next ACT of the bank reads the word as
+empty, and its write-back covers the whole word and takes the flag down. An RFM that covers a bank with an update in
+cycle 1 or 2 drops that update, so the old counts never return. Two ACTs to one bank less than three cycles apart
+would read a stale word, which tRC rules out. The tracker keeps RH_THRESHOLD - 1 in a register of its own, so a new
+threshold takes effect one cycle after it reaches the core.
+
+The tracker drives a registered ``rh_ref_rfm_pending[63:0]``, which is set by the write-back that brings a count to
+RH_THRESHOLD and cleared when the RFM that covers the bank issues. The scheduler and the refresh unit both see it,
+without a further register. The pending bit shows in the third cycle after the ACT, and the scheduler needs three
+more cycles from its candidates to ``tc_issue``, so the last ACT that can issue without seeing the bit shows on
+``tc_issue`` at most five cycles after the ACT that set it. This is why tRC must exceed 48 DRAM clocks.
 
 Partition accounting
 --------------------

@@ -406,8 +406,9 @@ entry whose count is zero is empty and matches no row. An ACT of a row held in t
 one. An ACT of any other row replaces the entry with the smallest count, the lowest-numbered one among equals, and
 takes that count plus one. A cleared table has every count zero.
 The table's count for a row is therefore never below the true number of ACTs of that row since the table was last
-cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD, the bank becomes RFM-pending. No further ACT or
-column command goes to the bank until it has been mitigated. The controller then precharges the bank set and sends
+cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD or above, the bank becomes RFM-pending. A count
+can pass the threshold only after RH_THRESHOLD has been lowered. No further ACT or column command goes to the bank
+until it has been mitigated. The controller then precharges the bank set and sends
 RFMsb to it, or, with CTRL.RFM_ALL_BANK set, precharges the rank and sends RFMab. An RFMsb mitigates each bank of its
 set and an RFMab each bank of its rank, and every mitigated bank's table is cleared. REFab and REFsb are not
 mitigations.
