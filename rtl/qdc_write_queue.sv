@@ -17,7 +17,7 @@ module qdc_write_queue
     output qdc_fill_req_t                   wq_rq_fill_req_o,
     input  logic                            rq_wq_fill_ready_i,
     input  qdc_fill_abort_t                 rq_wq_fill_abort_i,
-    // A fill takes only its data and ue from the decoder, and a pick locks by its index
+    // A fill takes only its tag, data and ue from the decoder, and a pick locks by its index
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_dec_out_t                    dec_out_i,
     input  qdc_col_pick_t                   sched_col_pick_i,
@@ -41,6 +41,12 @@ module qdc_write_queue
   localparam int unsigned GROUP_W = WQ_DEPTH / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_W + 1);
   localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
+
+  typedef struct packed {
+    logic                valid;
+    logic [WQ_IDX_W-1:0] idx;
+    logic                ue;
+  } fill_merge_t;
 
   function automatic logic [WQ_IDX_W-1:0] encode(logic [WQ_DEPTH-1:0] onehot);
     logic [WQ_IDX_W-1:0] idx;
@@ -126,6 +132,9 @@ module qdc_write_queue
   logic [RQ_DEPTH-1:0] lookup_forward_mask;
 
   // EVENTS
+  logic fill_arrival;
+  fill_merge_t fill_merge_q;
+  logic [AXI_DATA_W-1:0] fill_data_q;
   logic [WQ_DEPTH-1:0] lock_onehot;
   logic [WQ_DEPTH-1:0] wr_issue_onehot;
   logic wr_issue;
@@ -138,6 +147,10 @@ module qdc_write_queue
   logic [WQ_DEPTH-1:0] fill_abort_onehot;
   logic [WQ_DEPTH-1:0] poison_set;
   logic [WQ_DEPTH-1:0] poison_clear;
+
+  // FATAL PHY ERROR
+  logic [WQ_DEPTH-1:0] fatal_fill_stop;
+  logic [WQ_DEPTH-1:0] fatal_discard;
 
   // FILL REQUEST
   logic [WQ_DEPTH-1:0] fill_need;
@@ -177,7 +190,8 @@ module qdc_write_queue
   logic poisoned_fill_q;
 
   // EVENT DECODE
-  assign fill_return = dec_out_i.valid && (dec_out_i.tag.kind == RTAG_FILL);
+  assign fill_arrival = dec_out_i.valid && (dec_out_i.tag.kind == RTAG_FILL);
+  assign fill_return = fill_merge_q.valid;
   assign wr_issue = tc_issue_i[LANE_COL].valid && (tc_issue_i[LANE_COL].cmd == CMD_WR);
 
   always_comb begin
@@ -187,7 +201,7 @@ module qdc_write_queue
     buf_read_onehot    = '0;
     fill_return_onehot = '0;
     fill_abort_onehot  = '0;
-    if (sched_col_pick_i.valid && sched_col_pick_i.write) begin
+    if (sched_col_pick_i.valid && sched_col_pick_i.write && !phy_fatal_i) begin
       lock_onehot[sched_col_pick_i.idx] = 1'b1;
     end
     if (wr_issue) begin
@@ -201,17 +215,38 @@ module qdc_write_queue
       buf_read_onehot[phy_wq_wdb_rd_i.idx] = 1'b1;
     end
     if (fill_return) begin
-      fill_return_onehot[dec_out_i.tag.idx] = 1'b1;
+      fill_return_onehot[fill_merge_q.idx] = 1'b1;
     end
     if (rq_wq_fill_abort_i.valid) begin
       fill_abort_onehot[rq_wq_fill_abort_i.wq_idx] = 1'b1;
     end
   end
 
+  // FILL MERGE REGISTER
+  // A fill from the decoder is merged in the next cycle, where it takes the buffer write port.
+  // The install stall of that cycle is then known a cycle ahead, so ready comes from this flop.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_merge_q.valid <= 1'b0;
+      fill_merge_q.idx   <= '0;
+      fill_merge_q.ue    <= 1'b0;
+    end else begin
+      fill_merge_q.valid <= fill_arrival;
+      if (fill_arrival) begin
+        fill_merge_q.idx <= dec_out_i.tag.idx;
+        fill_merge_q.ue  <= dec_out_i.ue;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_arrival) begin
+      fill_data_q <= dec_out_i.data;
+    end
+  end
+
   // INSTALL AND LOOKUP MATCH
-  // The front end holds the install stage in a fill-return cycle, because the fill takes the
-  // buffer write port. dec_out is a register output, so the ready path is short.
-  assign install_ready = !fill_return;
+  assign install_ready = !fill_merge_q.valid;
   assign install = fe_wq_install_i.valid && install_ready;
 
   always_comb begin
@@ -249,8 +284,17 @@ module qdc_write_queue
     end
   end
 
+  // FATAL PHY ERROR
+  // No WR or fill RD is issued after the error. A partial entry gives up its fill as if the fill
+  // had been aborted, so reads waiting on it are forwarded with the error. An entry whose WR has
+  // not been sent and whose fill is not outstanding leaves through the free pick.
+  assign fatal_fill_stop = valid_q & ~full_q & ~fill_busy_q & {WQ_DEPTH{phy_fatal_i}};
+  assign fatal_discard = valid_q & ~wr_sent_q & ~wr_issue_onehot & ~fill_busy_q
+      & {WQ_DEPTH{phy_fatal_i}};
+
   // FILL REQUEST PICK
-  assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q;
+  assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q
+      & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
@@ -262,9 +306,10 @@ module qdc_write_queue
   end
 
   // FREE PICK
-  // An entry leaves after its WR data read unless a read still waits to be forwarded from it.
-  // A read matching it in this cycle pins it, so that free is cancelled.
-  assign free_ready = valid_q & buf_read_q & ~entry_pinned;
+  // An entry leaves after its WR data read, or without a WR after a fatal PHY error, unless a
+  // read still waits to be forwarded from it. A read matching it in this cycle pins it, so that
+  // free is cancelled.
+  assign free_ready = valid_q & (buf_read_q | fatal_discard) & ~entry_pinned;
 
   qdc_find_first #(
       .WIDTH(WQ_DEPTH)
@@ -292,7 +337,7 @@ module qdc_write_queue
       end
       full_d[e] = &mask_d[e];
       poison_clear[e] = (alloc_onehot[e] || merge_onehot[e]) && full_d[e];
-      poison_set[e] = !full_q[e] && ((fill_return_onehot[e] && dec_out_i.ue)
+      poison_set[e] = !full_q[e] && ((fill_return_onehot[e] && fill_merge_q.ue)
           || fill_abort_onehot[e]);
     end
 
@@ -302,8 +347,8 @@ module qdc_write_queue
     wr_sent_d = (wr_sent_q | wr_issue_onehot) & ~alloc_onehot;
     buf_read_d = (buf_read_q | buf_read_onehot) & ~alloc_onehot;
     fill_busy_d = (fill_busy_q | fill_load_onehot) & ~fill_return_onehot & ~fill_abort_onehot;
-    fill_done_d  = (fill_done_q | ((fill_return_onehot | fill_abort_onehot) & ~full_q))
-        & ~alloc_onehot;
+    fill_done_d  = (fill_done_q | ((fill_return_onehot | fill_abort_onehot) & ~full_q)
+        | fatal_fill_stop) & ~alloc_onehot;
     poison_d = (poison_q | poison_set) & ~poison_clear & ~alloc_onehot;
 
     for (int e = 0; e < WQ_DEPTH; e++) begin
@@ -441,7 +486,7 @@ module qdc_write_queue
     end else begin
       for (int e = 0; e < WQ_DEPTH; e++) begin
         sched_valid_q[e] <= valid_q[e] && !wr_sent_d[e] && (full_d[e] || fill_done_d[e])
-            && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]);
+            && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i;
         progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e]
             && !part_capped_i[alloc_onehot[e] ? fe_wq_install_i.part : part_q[e]];
       end
@@ -529,8 +574,8 @@ module qdc_write_queue
   always_comb begin
     buf_wr_valid = fill_return_merge || install;
     if (fill_return_merge) begin
-      buf_wr_idx       = dec_out_i.tag.idx;
-      buf_wr_data      = dec_out_i.data;
+      buf_wr_idx       = fill_merge_q.idx;
+      buf_wr_data      = fill_data_q;
       buf_wr_byte_mask = '0;
       for (int e = 0; e < WQ_DEPTH; e++) begin
         if (fill_return_onehot[e]) begin

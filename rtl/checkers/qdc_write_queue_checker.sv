@@ -2,7 +2,8 @@
 module qdc_write_queue_checker
   import qdc_pkg::*;
 #(
-    parameter int unsigned FWD_BOUND = 4096  // cycles a matched read may wait for its forward
+    parameter int unsigned FWD_BOUND   = 4096,  // cycles a matched read may wait for its forward
+    parameter int unsigned FATAL_BOUND = 4096   // cycles an entry may live after a fatal PHY error
 ) (
     // Assertions read only some fields of the structs and vectors they are given
     /* verilator lint_off UNUSEDSIGNAL */
@@ -14,6 +15,7 @@ module qdc_write_queue_checker
     input qdc_wdb_rd_t                    phy_wq_wdb_rd_i,
     input qdc_fwd_t                       wq_rb_fwd_o,
     input logic                           rb_wq_fwd_ready_i,
+    input logic                           phy_fatal_i,
     input qdc_wq_release_t                wq_fe_release_o,
     input logic            [WQ_DEPTH-1:0] valid_q,
     input logic            [WQ_DEPTH-1:0] newest_q,
@@ -40,6 +42,7 @@ module qdc_write_queue_checker
     input logic            [WQ_DEPTH-1:0] fill_return_onehot,
     input logic            [WQ_DEPTH-1:0] fill_abort_onehot,
     input logic            [WQ_DEPTH-1:0] free_onehot,
+    input logic            [WQ_DEPTH-1:0] fatal_discard,
     input logic            [WQ_DEPTH-1:0] entry_pinned,
     input logic                           fill_req_valid,
     input logic                           fill_take,
@@ -86,7 +89,12 @@ module qdc_write_queue_checker
 
   a_free_after_data_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (free_onehot & ~(valid_q & buf_read_q & ~entry_pinned)) == '0);
+    (free_onehot & ~(valid_q & (buf_read_q | fatal_discard) & ~entry_pinned)) == '0);
+
+  a_discard_only_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (fatal_discard & ~(valid_q & ~wr_sent_q & ~wr_issue_onehot & ~fill_busy_q
+        & {WQ_DEPTH{phy_fatal_i}})) == '0);
 
   a_release_matches_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) wq_fe_release_o.free_valid == $past(
@@ -139,6 +147,37 @@ module qdc_write_queue_checker
   a_fill_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (fill_req_valid && !fill_take) |=> fill_req_valid);
+
+  // FATAL PHY ERROR
+  a_fatal_no_lock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    phy_fatal_i |-> (lock_onehot == '0));
+
+  a_fatal_no_fill_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    phy_fatal_i |-> (fill_load_onehot == '0));
+
+  a_fatal_no_export :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    phy_fatal_i |=> (sched_valid_q == '0));
+
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : gen_fatal
+    logic [31:0] fatal_age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fatal_age_q <= '0;
+      end else if (!phy_fatal_i || !valid_q[e] || free_onehot[e]) begin
+        fatal_age_q <= '0;
+      end else begin
+        fatal_age_q <= fatal_age_q + 1;
+      end
+    end
+
+    a_fatal_entry_retires :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      fatal_age_q < FATAL_BOUND);
+  end
 
   // WR AND DATA READ
   a_lock_live_entry :

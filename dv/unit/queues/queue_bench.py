@@ -139,6 +139,8 @@ class Bench:
         # fill merge of last cycle's decoder output
         if self.fill_merge_next is not None:
             entry, data, ue = self.fill_merge_next
+            if ue and entry.mask != FULL_MASK:
+                self.expected_poisoned_fills += 1
             model.fill_merged(cycle, entry, data, ue)
             self.fill_merge_next = None
 
@@ -155,8 +157,6 @@ class Bench:
                            data=data)
             self.fill_merge_next = (entry, data, ue)
             self.log.append((cycle, "dec_out", entry.idx, ue))
-            if ue and entry.mask != FULL_MASK:
-                self.expected_poisoned_fills += 1
         dut.dec_out_i.value = dec
 
         # lookups
@@ -303,9 +303,7 @@ class Bench:
             line = bus.addr(rank=bank >> 5, bg=bank >> 2 & 7, ba=bank & 3, row=row, col=col)
             self._bind(idx, line)
             entry = self.by_idx[idx]
-            # the write queue may offer the WR in the cycle its registered fill is written
-            merging = self.fill_merge_next is not None and self.fill_merge_next[0] is entry
-            assert entry.eligible() or (merging and entry.pred is None and not entry.wait), \
+            assert entry.eligible(), \
                 f"cycle {cycle}: entry {idx} offered for WR in state {entry.state}, fill {entry.fill}, " \
                 f"pred {entry.pred is not None}, wait {sorted(entry.wait)}, complete {entry.complete()}"
         for entry in self.model.entries:

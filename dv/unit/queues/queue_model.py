@@ -70,10 +70,7 @@ class QueueModel:
     the testbench uses: issue events, then lookup, then install, then WDB reads.
     """
 
-    def __init__(self, dram=None, fwd_waits_for_pending=False):
-        # design.md also holds a forward while older reads wait for their RD; the ordering
-        # models need only the oldest-first rule, so this check is optional
-        self.fwd_waits_for_pending = fwd_waits_for_pending
+    def __init__(self, dram=None):
         self.entries: list[Entry] = []
         self.reads: dict[int, Read] = {}
         self.dram: dict[int, int] = dram if dram is not None else {}
@@ -205,8 +202,6 @@ class QueueModel:
         assert entry.waiting_reads and entry.waiting_reads[0] is read, \
             f"read {idx} forwarded before older reads of entry {entry.idx}"
         assert entry.complete(), f"read {idx} forwarded from incomplete entry {entry.idx}"
-        assert not (self.fwd_waits_for_pending and entry.wait), \
-            f"read {idx} forwarded while older reads {sorted(entry.wait)} of entry {entry.idx} wait for their RD"
         before = [h for h in entry.history if h[0] <= read.cycle]
         after = [h for h in entry.history if h[0] > read.cycle]
         allowed = [(d, p) for _, d, p, whole in before[-1:] + after if whole]

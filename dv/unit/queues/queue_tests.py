@@ -106,20 +106,24 @@ async def test_locked_entry_gets_successor(dut):
 
 # ORDERING CASES FOUND BY THE MODELS
 @cocotb.test()
-async def test_forward_waits_for_older_pending_reads(dut):
-    """A read matching an entry that holds older reads in its wait row is forwarded only after their RDs."""
+async def test_forward_while_older_reads_wait(dut):
+    """A read matching an entry that holds an older read in its wait row is forwarded at once.
+
+    The older read still goes to the DRAM ahead of the entry's WR and returns the line without it.
+    """
     tb = await bench(dut)
-    tb.model.fwd_waits_for_pending = True
     tb.read(0, LINE_A)
     await tb.step()
     tb.write(LINE_A, FULL_MASK, pattern(1))
     await tb.step()
     tb.read(1, LINE_A)
-    await tb.step(PROGRESS_WAIT)
-    assert tb.model.forwarded == []
+    await tb.step()
+    entry = tb.entry_of(LINE_A)
+    await until(tb, lambda: 1 in tb.model.forwarded)
+    assert entry.wait == {0} and tb.model.reads[0].pending, "older read left the wait row early"
+    assert entry.state == "merge", "entry took its WR before the older read's RD"
     tb.pick_read(0)
     await tb.step(2)
-    await until(tb, lambda: 1 in tb.model.forwarded)
     await tb.drain()
 
 

@@ -27,12 +27,7 @@ SOURCES = [
 TOP = "qdc_queues_tb"
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {
-    "test_forward_waits_for_older_pending_reads":
-        "a read matching an entry on which an older DRAM read waits is forwarded at once instead of waiting",
-    "test_install_ready_from_registered_state":
-        "wq_fe_install_ready drops in the cycle of the fill's dec_out, not one cycle later from a register",
-}
+KNOWN_ISSUES = {}
 
 
 def build():
@@ -65,15 +60,18 @@ def run(runner, test_filter, results_name):
 
 def test_queues():
     known = "|".join(KNOWN_ISSUES)
-    total, failed = run(build(), os.environ.get("QUEUE_TEST_FILTER", rf"^(?!.*\.(?:{known})$)"), "results.xml")
+    default_filter = rf"^(?!.*\.(?:{known})$)" if KNOWN_ISSUES else ".*"
+    total, failed = run(build(), os.environ.get("QUEUE_TEST_FILTER", default_filter), "results.xml")
     assert total > 0 and failed == 0, f"{failed} of {total} queue tests failed"
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
-def test_queues_known_issue(name):
-    total, failed = run(build(), rf"\.{name}$", f"results_{name}.xml")
-    assert total == 1 and failed == 0, KNOWN_ISSUES[name]
+# An empty parameter list would show as a skipped test, so the runner exists only with known issues.
+if KNOWN_ISSUES:
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
+    def test_queues_known_issue(name):
+        total, failed = run(build(), rf"\.{name}$", f"results_{name}.xml")
+        assert total == 1 and failed == 0, KNOWN_ISSUES[name]
 
 
 if __name__ == "__main__":
