@@ -621,7 +621,7 @@ module qdc_write_queue
       release_q.free_part   <= part_q[free_idx];
       release_q.merge_valid <= install_merge;
       release_q.merge_part  <= fe_wq_install_i.part;
-      poisoned_fill_q       <= |poison_set;
+      poisoned_fill_q       <= |poison_set && !phy_fatal_i;
     end
   end
 

@@ -9,6 +9,7 @@ from queue_model import FULL_MASK, QueueModel
 FILL_LATENCY = 6  # RD event to decoder output, cycles
 WDB_DELAY = 2  # WR event to the PHY's WDB read, cycles
 PROGRESS_BOUND = 6  # cycles an eligible entry may wait for its export
+NUM_PART = 16
 
 
 def val(signal) -> int:
@@ -52,6 +53,15 @@ class Bench:
         self.poisoned_fills = 0
         self.expected_poisoned_fills = 0
         self.ready_glitches = 0  # cycles where ready changed with this cycle's inputs
+        self.installs_by_part = [0] * NUM_PART
+        self.releases_by_part = [0] * NUM_PART
+        # fatal PHY error: the model stops at the error, later reads and writes are checked by count
+        self.fatal = False
+        self.fatal_cycle = None
+        self.fatal_forwards = set()  # reads looked up after the error that must be forwarded
+        self.fatal_completions = set()  # reads looked up after the error that the read queue completes
+        self.fatal_done_at = {}  # read index -> cycle its completion was seen after the error
+        self.fill_req_before_fatal = None
         self.stats = {"WR": 0, "RD": 0, "fill": 0, "forward": 0, "late hit": 0}
         self.log = []
 
@@ -105,6 +115,10 @@ class Bench:
         self.pick_now = ("fill", entry)
         self.drop_next = drop
 
+    def raise_fatal(self):
+        """The PHY reports a fatal error from the current cycle on."""
+        self.fatal = True
+
     # ONE CYCLE
     async def step(self, count: int = 1):
         for _ in range(count):
@@ -115,6 +129,9 @@ class Bench:
         model = self.model
         cycle = self.cycle
         self._auto_actions()
+        if self.fatal and self.fatal_cycle is None:
+            self.fatal_cycle = cycle
+        dut.phy_fatal_i.value = int(self.fatal)
 
         # issue events of last cycle's pick
         issue = 0
@@ -139,7 +156,7 @@ class Bench:
         # fill merge of last cycle's decoder output
         if self.fill_merge_next is not None:
             entry, data, ue = self.fill_merge_next
-            if ue and entry.mask != FULL_MASK:
+            if ue and entry.mask != FULL_MASK and not self.fatal:
                 self.expected_poisoned_fills += 1
             model.fill_merged(cycle, entry, data, ue)
             self.fill_merge_next = None
@@ -152,7 +169,8 @@ class Bench:
             self.dec_queue.remove(item)
             _, entry, ue = item
             data, poisoned = self.fill_data_at_rd.pop(id(entry))
-            ue = ue or poisoned
+            # a burst due after the error comes out of the PHY's drain as uncorrectable
+            ue = ue or poisoned or self.fatal
             dec = bus.pack("dec_out", valid=1, tag=bus.tag(bus.RTAG_FILL, entry.idx), ue=int(ue),
                            data=data)
             self.fill_merge_next = (entry, data, ue)
@@ -164,7 +182,7 @@ class Bench:
         self.expect_lookup = None
         assert len(self.reads_now) <= 1, "one read install per cycle"
         for idx, line, part in self.reads_now:
-            forwarded = model.lookup(cycle, idx, line)
+            forwarded = None if self.fatal else model.lookup(cycle, idx, line)
             self.log.append((cycle, "lookup", idx, hex(line), forwarded))
             rd_install = bus.pack("rd_install", valid=1, idx=idx, part=part, addr=line)
             self.expect_lookup = (idx, forwarded)
@@ -208,11 +226,13 @@ class Bench:
         if self.pending_write is not None:
             line, strb, data, part = self.pending_write
             if ready:
-                installed = model.install(cycle, line, part, strb, data)
+                installed = True if self.fatal else model.install(cycle, line, part, strb, data)
+                self.installs_by_part[part] += 1
                 self.pending_write = None
             self.log.append((cycle, "write", hex(line), hex(strb), installed is not None))
 
         # lock in the S2 cycle, after a same-cycle install merged
+        assert picked is None or not self.fatal, "no pick is issued after a fatal PHY error"
         if picked is not None:
             kind, target = picked
             if kind == "write":
@@ -238,7 +258,11 @@ class Bench:
         cycle = self.cycle
 
         lookup = bus.unpack("wq_lookup", val(dut.wq_rq_lookup_o))
-        if self.expect_lookup is not None:
+        if self.expect_lookup is not None and self.expect_lookup[1] is None:
+            idx = self.expect_lookup[0]
+            assert lookup["valid"] and lookup["idx"] == idx, f"cycle {cycle}: no lookup result for read {idx}"
+            (self.fatal_forwards if lookup["forwarded"] else self.fatal_completions).add(idx)
+        elif self.expect_lookup is not None:
             idx, forwarded = self.expect_lookup
             assert lookup["valid"] and lookup["idx"] == idx, f"cycle {cycle}: no lookup result for read {idx}"
             if lookup["forwarded"] and not forwarded and model.late_hit(cycle - 1, idx):
@@ -261,11 +285,29 @@ class Bench:
 
         fwd = bus.unpack("fwd", val(dut.wq_rb_fwd_o))
         if fwd["valid"] and self.fwd_ready:
-            model.forward(fwd["idx"], fwd["data"], bool(fwd["err"]), cycle)
+            if self.fatal:
+                self._fatal_forward(fwd["idx"], bool(fwd["err"]))
+            else:
+                model.forward(fwd["idx"], fwd["data"], bool(fwd["err"]), cycle)
             self.stats["forward"] += 1
             self.log.append((cycle, "fwd", fwd["idx"]))
 
+        completion = bus.unpack("rd_cpl", val(dut.rq_rb_cpl_o))
+        if completion["valid"]:
+            assert self.fatal, f"cycle {cycle}: read queue completed read {completion['idx']} without an error"
+            self._fatal_completion(completion["idx"])
+
         release = bus.unpack("wq_release", val(dut.wq_fe_release_o))
+        for kind in ("merge", "free"):
+            if release[kind + "_valid"]:
+                part = release[kind + "_part"]
+                self.releases_by_part[part] += 1
+                assert self.releases_by_part[part] <= self.installs_by_part[part], \
+                    f"cycle {cycle}: {kind} release of partition {part} without a write of its own"
+        if self.fatal:
+            self.credit += release["merge_valid"] + release["free_valid"]
+            self._observe_fatal()
+            return
         if release["merge_valid"]:
             self.log.append((cycle, "merge release", self.releases["merge"] + 1, model.releases_merge))
             self.releases["merge"] += 1
@@ -281,6 +323,7 @@ class Bench:
 
         # fill handshake names the entry
         request = bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))
+        self.fill_req_before_fatal = request if request["valid"] else None
         if request["valid"]:
             self._bind(request["wq_idx"], request["addr"])
             if val(dut.rq_wq_fill_ready_o):
@@ -332,6 +375,74 @@ class Bench:
                 assert entry is not None and entry.fill == "out", \
                     f"cycle {cycle}: fill RD offered for write entry {tag['idx']} without an outstanding fill"
                 self.fill_rq_idx[id(entry)] = idx
+
+    # FATAL PHY ERROR
+    def _observe_fatal(self):
+        """After the error: no WR candidate, no new fill request, reads complete, entries come back."""
+        dut = self.dut
+        cycle = self.cycle
+        self.poisoned_fills += val(dut.wq_regs_poisoned_fill_o)
+        assert self.poisoned_fills <= self.expected_poisoned_fills, f"cycle {cycle}: poisoned-fill pulse after the error"
+        assert val(dut.wq_sched_valid_o) == 0, f"cycle {cycle}: WR candidate after the fatal error"
+        request = bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))
+        if request["valid"]:
+            assert request == self.fill_req_before_fatal, f"cycle {cycle}: fill requested after the fatal error"
+            if val(dut.rq_wq_fill_ready_o):
+                self.model.fill_sent(self.by_idx[request["wq_idx"]])
+                self.fill_req_before_fatal = None
+
+    def _fatal_forward(self, idx: int, err: bool):
+        # the error flag is taken when the forward reads the buffer, a cycle before it is seen
+        if self.cycle - 1 >= self.fatal_cycle:
+            assert err, f"cycle {self.cycle}: read {idx} forwarded without the error after the fatal error"
+        read = self.model.reads.get(idx)
+        if idx in self.fatal_forwards:
+            self.fatal_forwards.remove(idx)
+            self.fatal_done_at[idx] = self.cycle
+        else:
+            assert read is not None and read.entry is not None, f"cycle {self.cycle}: forward of read {idx}"
+            read.entry.waiting_reads.remove(read)
+            read.entry = None
+            read.done_at = self.cycle
+
+    def _fatal_completion(self, idx: int):
+        read = self.model.reads.get(idx)
+        if idx in self.fatal_completions:
+            self.fatal_completions.remove(idx)
+            self.fatal_done_at[idx] = self.cycle
+        else:
+            assert read is not None and read.pending, f"cycle {self.cycle}: completion of read {idx}"
+            read.pending = False
+            read.done_at = self.cycle
+
+    def read_index_free(self, idx: int) -> bool:
+        """A host index comes back only after the R handshake, well after the read left the queues."""
+        if idx in self.fatal_forwards or idx in self.fatal_completions:
+            return False
+        read = self.model.reads.get(idx)
+        done = [read.done_at] if read is not None else []
+        if idx in self.fatal_done_at:
+            done.append(self.fatal_done_at[idx])
+        return all(at is not None and self.cycle - at > 8 for at in done)
+
+    def fatal_reads_open(self) -> int:
+        model_open = [r for r in self.model.reads.values() if r.entry is not None or r.pending]
+        return len(model_open) + len(self.fatal_forwards) + len(self.fatal_completions)
+
+    async def drain_fatal(self, limit: int = 400):
+        """Run until every write entry came back and every read completed, without any issue."""
+        for _ in range(limit):
+            await self.step()
+            if (self.pending_write is None and self.credit == bus.WQ_DEPTH - 1 and not self.reads_now
+                    and self.fatal_reads_open() == 0 and not self.wdb_queue and not self.dec_queue
+                    and self.fill_merge_next is None):
+                break
+        assert self.credit == bus.WQ_DEPTH - 1, f"{bus.WQ_DEPTH - 1 - self.credit} write entries never came back"
+        assert self.fatal_reads_open() == 0, "reads never completed after the fatal error"
+        await self.step(4)
+        assert self.credit == bus.WQ_DEPTH - 1
+        assert self.installs_by_part == self.releases_by_part, \
+            f"releases by partition {self.releases_by_part}, writes {self.installs_by_part}"
 
     def _bind(self, idx: int, line: int):
         known = self.by_idx.get(idx)
@@ -411,6 +522,8 @@ class Bench:
         assert self.releases["merge"] == self.model.releases_merge, "merge releases missing"
         assert self.releases["free"] == self.model.releases_free, "free releases missing"
         assert self.poisoned_fills == self.expected_poisoned_fills, "poisoned-fill pulses missing"
+        assert self.installs_by_part == self.releases_by_part, \
+            f"releases by partition {self.releases_by_part}, writes {self.installs_by_part}"
         self.dut._log.info("issued %s, poisoned fills %d, ready changed within a cycle %d times",
                            self.stats, self.poisoned_fills, self.ready_glitches)
 
@@ -420,6 +533,8 @@ class Bench:
                 and not self.wdb_queue and not self.dec_queue and self.pending_write is None)
 
     def _pick_any(self):
+        if self.fatal:
+            return
         valid = val(self.dut.rq_sched_valid_o)
         for read in self.model.reads.values():
             if read.pending and valid >> read.idx & 1 and not self._picked_recently("read", read.idx):

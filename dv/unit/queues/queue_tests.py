@@ -330,19 +330,93 @@ async def test_install_ready_from_registered_state(dut):
         f"ready changed within the cycle: {[item for item in tb.log if item[1] == 'ready changed']}"
 
 
+# FATAL PHY ERROR
+def distinct_line(n: int) -> int:
+    return bus.addr(rank=n & 1, bg=n >> 1 & 7, ba=n >> 4 & 3, row=100 + n, col=n & 0x7F)
+
+
+@cocotb.test()
+async def test_fatal_error_with_full_write_queue(dut):
+    """After a fatal PHY error every held and every new write leaves without a WR and every read completes.
+
+    The write queue is full when the error comes, with a WR whose data is read after it, a fill
+    whose burst returns after it, fills that never issued and a read waiting on an incomplete entry.
+    """
+    tb = await bench(dut)
+    tb.auto_fill = False
+    rng = random.Random(21)
+    strobes = [FULL_MASK, LOW_HALF, HIGH_HALF, 0xFF]
+    sent = distinct_line(0)
+    filled = distinct_line(1)
+    tb.write(sent, FULL_MASK, pattern(1), part=0)
+    await tb.step()
+    tb.write(filled, LOW_HALF, pattern(2), part=1)
+    await tb.step()
+    for n in range(2, bus.WQ_DEPTH - 2):
+        tb.write(distinct_line(n), strobes[n % 4], pattern(n), part=n % 4)
+        await tb.step()
+        await until(tb, lambda: tb.pending_write is None)
+    tb.write(distinct_line(3), HIGH_HALF, pattern(0x70), part=3)  # merges and returns its entry
+    await tb.step()
+    await until(tb, lambda: tb.credit == 1, limit=10)
+    tb.write(distinct_line(bus.WQ_DEPTH - 2), FULL_MASK, pattern(0x71), part=2)
+    await tb.step()
+    await until(tb, lambda: tb.pending_write is None)
+    assert tb.credit == 0 and sum(e.state != "free" for e in tb.model.entries) == bus.WQ_DEPTH - 1
+    tb.read(0, distinct_line(2))  # waits on an entry whose fill never issued
+    await tb.step()
+    tb.read(1, distinct_line(200))  # misses and waits for its RD
+    await tb.step()
+    tb.read(2, distinct_line(4))  # forwarded from a full entry before the error
+    await tb.step()
+    await until(tb, lambda: 2 in tb.model.forwarded)
+
+    # WR of one entry and fill RD of another in the last cycles before the error
+    await until(tb, lambda: id(tb.entry_of(filled)) in tb.fill_rq_idx)
+    await until(tb, lambda: tb.entry_of(sent).idx is not None)
+    tb.pick_write(tb.entry_of(sent))
+    await tb.step()
+    tb.pick_fill(tb.entry_of(filled))
+    await tb.step()
+    tb.raise_fatal()
+    await tb.step()
+    assert tb.model.reads[0].entry is not None, "read waiting on an incomplete entry forwarded before the error"
+
+    # new writes and reads on several partitions, as the front end's credit allows
+    written = 0
+    next_read = 3
+    for _ in range(600):
+        if written == 120 and next_read == bus.RQ_HOST:
+            break
+        if written < 120 and tb.pending_write is None and tb.credit > 0:
+            n = rng.randrange(80)
+            tb.write(distinct_line(n), rng.choice(strobes), pattern(0x80 + written), part=rng.choice((0, 2, 5, 9)))
+            written += 1
+        if next_read < bus.RQ_HOST and rng.random() < 0.3:
+            tb.read(next_read, distinct_line(rng.randrange(80)), part=rng.choice((0, 5)))
+            next_read += 1
+        await tb.step()
+    assert written == 120 and next_read == bus.RQ_HOST, "writes or reads not accepted after the fatal error"
+    await tb.drain_fatal()
+    assert tb.stats["WR"] == 1 and tb.stats["fill"] == 1
+    assert all(tb.model.reads[idx].done_at >= tb.fatal_cycle for idx in (0, 1))
+
+
 # RANDOM TRAFFIC
-async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: float, lines: list):
+async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: float, lines: list,
+                     fatal_at: int | None = None, parts: int = 1):
     tb = await bench(dut, seed=seed)
     rng = random.Random(seed)
     strobes = [FULL_MASK, LOW_HALF, HIGH_HALF, 0xFF, FULL_MASK ^ 0xF0]
     write_id = 1
-    for _ in range(cycles):
+    for cycle in range(cycles):
+        if cycle == fatal_at:
+            tb.raise_fatal()
         if rng.random() < write_rate and tb.pending_write is None and tb.credit > 1:
-            tb.write(rng.choice(lines), rng.choice(strobes), pattern(write_id))
+            part = rng.randrange(parts) if parts > 1 else 0
+            tb.write(rng.choice(lines), rng.choice(strobes), pattern(write_id), part=part)
             write_id += 1
-        # a host index comes back only after the R handshake, well after the read left the queues
-        free_reads = [i for i in range(bus.RQ_HOST) if i not in tb.model.reads
-                      or (tb.model.reads[i].done_at is not None and tb.cycle - tb.model.reads[i].done_at > 8)]
+        free_reads = [i for i in range(bus.RQ_HOST) if tb.read_index_free(i)]
         if rng.random() < read_rate and free_reads:
             tb.read(rng.choice(free_reads[:8]), rng.choice(lines))
         if tb.pick_now is None and tb.issue_next is None and rng.random() < 0.5:
@@ -357,7 +431,10 @@ async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: 
             for item in tb.log[-30:]:
                 dut._log.info("%s", item)
             raise
-    await tb.drain(limit=600)
+    if tb.fatal:
+        await tb.drain_fatal(limit=600)
+    else:
+        await tb.drain(limit=600)
 
 
 @cocotb.test()
@@ -371,3 +448,11 @@ async def test_random_mix(dut):
 async def test_random_one_line(dut):
     """Heavy traffic on one line, where every read meets writes, merges, locks and predecessors."""
     await random_mix(dut, seed=9, cycles=1500, write_rate=0.5, read_rate=0.4, lines=[LINE_A])
+
+
+@cocotb.test()
+async def test_random_fatal_error(dut):
+    """Random traffic on four partitions with a fatal PHY error in the middle of it."""
+    lines = [bus.addr(bg=n % 8, ba=n // 8 % 4, row=7 + n, col=n) for n in range(12)]
+    await random_mix(dut, seed=13, cycles=1200, write_rate=0.6, read_rate=0.3, lines=lines,
+                     fatal_at=500, parts=4)
