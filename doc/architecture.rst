@@ -43,15 +43,23 @@ Write path
 ----------
 
 - Cycle 0. AW and W handshake together.
-- Cycle 1. ``fe_wq_install`` with ``wq_fe_install_ready`` (combinational in the write queue from its own registered
-  fill state). The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
+- Cycle 1. ``fe_wq_install`` with ``wq_fe_install_ready``, a flop of the write queue that is low only in a fill
+  merge cycle. The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
   behind every older B at this handshake.
 - A partial entry requests its fill read from the read queue at once, through one of the four internal read-queue
   indexes 60 to 63. Fills are ordinary reads to the scheduler and issue in either direction.
-- The fill returns on ``dec_out`` with a fill tag and merges under the inverse of the byte mask as it stands then. A
-  fill takes the write data buffer's write port ahead of host installs, which stall for that cycle.
+- The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
+  under the inverse of the byte mask as it stands then, taking the write data buffer's write port. Host installs
+  stall for that cycle, and because the stall is known a cycle ahead, install ready comes from a flop.
 - The WR is picked, issued, and its data is read from the write data buffer three cycles before launch
   (``phy_wq_wdb_rd``), encoded in two stages and launched at CWL.
+
+After a fatal PHY error the write queue takes no lock, loads no fill request and offers no WR candidate. An entry
+whose WR was issued before the error still has its data read and leaves as usual. Every other entry gives up its
+fill as if the fill had been aborted, waits for an outstanding fill to return or be aborted by the read queue, and
+then leaves through the free pick once no read waits to be forwarded from it. Its release event returns the
+partition's credit, so writes keep being accepted one per cycle while the entries drain. Reads that match an entry
+are forwarded with the error.
 
 Ordering decisions
 ------------------
@@ -69,8 +77,11 @@ We added four decisions that the rules leave open:
 - An entry's WR is held while a read of the same line that was looked up before the entry was allocated has not
   sent its RD. A 64 x 64 wait matrix is set at allocation and cleared column by column by RD issue events. Without it
   a read that went to the DRAM could return newer data than a later same-ID read forwarded from the entry.
-- A read that matches an entry on which an older read still waits also waits, and the waiting reads of one entry
-  are forwarded oldest first.
+- A read that matches an entry on which an older read still waits is forwarded at once, and the waiting reads of
+  one entry are forwarded oldest first. The older read sends its RD before the entry's WR, so it returns the line
+  without the entry and the younger read returns it with the entry, which the outcome rules allow. Both ordering
+  models explore without error with ``FWD_WAITS_FOR_PENDING`` false, and holding the forward would only add a
+  per-entry pending check to the forward pick.
 - A read waiting on an entry whose predecessor's WR has not been sent forces the scheduler into write mode
   (``wq_sched_force_write``), so such a read can never starve behind read traffic.
 

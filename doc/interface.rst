@@ -205,7 +205,7 @@ Outcome where requests meet on one line
   that the earlier one returned.
 - Writes to one line take effect in acceptance order. Partial writes merge byte by byte.
 - Every accepted write reaches the DRAM or is overwritten in full by a later write to the same line. No write is
-  lost and none is applied twice.
+  lost and none is applied twice. The only exception is a fatal PHY error (see Errors).
 
 Errors
 ~~~~~~
@@ -225,10 +225,16 @@ uncorrectable read-modify-write fill            the line is written poisoned, an
                                                 INT_STATUS.POISONED_FILL is set.
 fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
                                                 reset. No further command is issued. Every R beat from then
-                                                on carries SLVERR, and reads in flight complete.
+                                                on carries SLVERR, and reads in flight complete. Writes
+                                                whose WR has not been issued, and every write accepted
+                                                from then on, are lost. Writes are still accepted and
+                                                answered with B OKAY, and their queue entries are freed
+                                                without a WR, so the ready bits keep working. Fills cut
+                                                short by the error do not set INT_STATUS.POISONED_FILL.
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
-CTRL.ENABLE is set, CL or CWL out of range
+CTRL.ENABLE is set, CL or CWL out of range,
+SCHED_WM field out of range
 APB access while the core is in reset           PSLVERR
 =============================================== =========================================================
 
@@ -273,6 +279,10 @@ offset     name              access fields
 ========== ================= ====== ===============================================================
 
 RW* registers take writes only while CTRL.ENABLE is low. CL must lie in 32 to 80 and CWL in 32 to 72.
+
+A SCHED_WM write is legal only when WM_HIGH lies in 1 to 63 (the write side's host entries), WM_LOW is below
+WM_HIGH and MIN_WR_BATCH is at most WM_HIGH - WM_LOW, the longest batch the watermarks allow. A larger WM_HIGH
+could never be reached, and a larger MIN_WR_BATCH could never be met.
 
 Reset values are the DDR5-5200 timing of a 16 Gb x4 device (CL 42, CWL 40, tRCD 42, tRP 42, tRAS 84, tRC 126,
 tWR 78, tRTP 20, tCCD_S 8, tCCD_L 13, tRRD_S 8, tRRD_L 13, tFAW 32, tWTR_S 7, tWTR_L 26, tRFC 767, tRFCsb 338,

@@ -140,7 +140,7 @@ poison kept by partial writes          ``test_poison_kept_by_partial_writes``
 ``PRED_SKIPS_WR_EVENT``                ``test_alloc_in_wr_event_cycle``
 ``FREE_SEES_LOOKUP``                   ``test_lookup_in_free_cycle``
 ``EXPORT_FROM_NEXT``                   ``test_export_drops_after_wr_event``
-``FWD_WAITS_FOR_PENDING``              ``test_forward_waits_for_older_pending_reads``
+``FWD_WAITS_FOR_PENDING`` false        ``test_forward_while_older_reads_wait``
 =====================================  ==========================================
 
 ``S1B_SKIPS_OWN_PICK`` concerns the scheduler and has no queue test.
@@ -159,10 +159,11 @@ Decisions the models forced
   its own output register. Only then does a pick stay masked until the queues show its effect.
 - The WDB read for a WR comes at least one cycle after the queues see its WR event, and its data must not change in
   between. A locked entry takes no merge after its S2 cycle and has no fill outstanding, so it does not.
-- A read that matches an entry holding older pending reads in its wait row also waits. Neither model needs this for
-  ordering (with ``FWD_WAITS_FOR_PENDING`` false the message model explores 1,648,556 states and the cycle model
-  238,476, both without error), because the older read goes to the DRAM before the entry's WR anyway. It costs only
-  a delay. The oldest-first forward is needed.
+- A read that matches an entry holding older pending reads in its wait row does not wait for them. Neither model
+  needs the wait for ordering (with ``FWD_WAITS_FOR_PENDING`` false the message model explores 1,648,556 states and
+  the cycle model 238,476, both without error), because the older read goes to the DRAM before the entry's WR
+  anyway. The write queue therefore forwards at once. Both models still default the switch to true, so the runs
+  with it false are the ones that cover the design. The oldest-first forward is needed.
 - Poison is per line. A poisoned line in the DRAM makes the fill of every later partial write uncorrectable, so the
   line returns SLVERR until one write, or writes merged into one entry, covers every byte. Two partial writes in
   separate entries that together cover the line leave it poisoned.

@@ -45,7 +45,7 @@ Unit testbenches
 ----------------
 
 - ``dv/unit/queues``: the ordering rules of both queues against a Python model, with a directed test for every
-  counterexample of the ordering models.
+  counterexample of the ordering models, and the fatal PHY error with a full write queue.
 - ``dv/unit/ecc``: encoder and decoder against galois, PHY launch and capture timing, the fatal cases and refresh.
 - ``dv/unit/regs``: every register, PSLVERR case and reset of one domain alone, and the RAM wrapper in flop and
   macro form.
