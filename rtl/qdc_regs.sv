@@ -359,6 +359,7 @@ module qdc_regs
   // Reserved bits of the write data are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   addr_map_reg_t              wdata_map;
+  sched_wm_reg_t              wdata_wm;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign is_part_cfg = (apb_regs_addr[APB_ADDR_W-1:PART_IDX_LSB+PART_W] ==
@@ -367,6 +368,7 @@ module qdc_regs
   assign part_index = apb_regs_addr[PART_IDX_LSB+:PART_W];
   assign wdata_cas = tim_cas_reg_t'(apb_regs_wdata);
   assign wdata_map = addr_map_reg_t'(apb_regs_wdata);
+  assign wdata_wm = sched_wm_reg_t'(apb_regs_wdata);
 
   always_comb begin
     mapped    = 1'b1;
@@ -391,6 +393,10 @@ module qdc_regs
                     (wdata_cas.cwl < TCK_W'(CWL_MIN)) || (wdata_cas.cwl > TCK_W'(CWL_MAX));
     end else if (apb_regs_addr == REG_ADDR_MAP) begin
       value_error = (wdata_map.row_bits < 5'(ROW_BITS_MIN)) || (wdata_map.row_bits > 5'(ROW_W));
+    end else if (apb_regs_addr == REG_SCHED_WM) begin
+      value_error = (wdata_wm.wm_high == '0) || (wdata_wm.wm_high > QCOUNT_W'(WQ_HOST)) ||
+                    (wdata_wm.wm_low >= wdata_wm.wm_high) ||
+                    (wdata_wm.min_wr_batch > wdata_wm.wm_high - wdata_wm.wm_low);
     end
   end
 
@@ -432,7 +438,6 @@ module qdc_regs
   tim_rfc_reg_t wdata_rfc;
   tim_refi_reg_t wdata_refi;
   hash_reg_t wdata_hash;
-  sched_wm_reg_t wdata_wm;
   sched_page_reg_t wdata_page;
   ref_cfg_reg_t wdata_ref;
   rh_cfg_reg_t wdata_rh;
@@ -448,7 +453,6 @@ module qdc_regs
   assign wdata_rfc = tim_rfc_reg_t'(apb_regs_wdata);
   assign wdata_refi = tim_refi_reg_t'(apb_regs_wdata);
   assign wdata_hash = hash_reg_t'(apb_regs_wdata);
-  assign wdata_wm = sched_wm_reg_t'(apb_regs_wdata);
   assign wdata_page = sched_page_reg_t'(apb_regs_wdata);
   assign wdata_ref = ref_cfg_reg_t'(apb_regs_wdata);
   assign wdata_rh = rh_cfg_reg_t'(apb_regs_wdata);

@@ -135,6 +135,15 @@ RESERVE_SUM_MAX = 60
 CL_RANGE = (32, 80)
 CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
+WM_HIGH_RANGE = (1, 63)  # the write side's host entries
+
+
+def sched_wm_legal(data):
+    """WM_HIGH in range, WM_LOW below it, MIN_WR_BATCH at most the batch length."""
+    high = data & 0x7F
+    low = (data >> 8) & 0x7F
+    batch = (data >> 16) & 0x7F
+    return WM_HIGH_RANGE[0] <= high <= WM_HIGH_RANGE[1] and low < high and batch <= high - low
 
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
@@ -212,6 +221,8 @@ class RegModel:
         """Apply a write; return True when PSLVERR is expected."""
         reg = BY_OFFSET.get(offset)
         if reg is None or strb != 0xF or reg.access == "RO":
+            return True
+        if reg.name == "SCHED_WM" and not sched_wm_legal(data):
             return True
         if reg.access == "RWL":
             if self.enabled:

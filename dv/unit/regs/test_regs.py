@@ -105,6 +105,10 @@ def legal_value(reg, rng):
         value = (value & ~0xFFFF) | rng.randint(*rm.CWL_RANGE) << 8 | rng.randint(*rm.CL_RANGE)
     if reg.name == "ADDR_MAP":
         value = (value & ~0x1F) | rng.randint(*rm.ROW_BITS_RANGE)
+    if reg.name == "SCHED_WM":
+        high = rng.randint(*rm.WM_HIGH_RANGE)
+        low = rng.randint(0, high - 1)
+        value = (value & ~0x7F7F7F) | rng.randint(0, high - low) << 16 | low << 8 | high
     if reg.name == "CTRL":
         value &= ~1
     if reg.name.startswith("PART_CFG"):
@@ -168,6 +172,20 @@ async def slave_errors(dut):
     for row_bits in (9, 17, 31, 0, 10, 16):
         await env.write(amap, 0x100 | row_bits)
         await env.read(amap)
+
+    # Watermark ranges: WM_HIGH 1 to 63, WM_LOW below it, MIN_WR_BATCH up to WM_HIGH - WM_LOW
+    wm = rm.BY_NAME["SCHED_WM"].offset
+    cases = [
+        (0, 0, 0, True), (1, 0, 0, False), (1, 0, 1, False), (1, 0, 2, True), (63, 0, 63, False),
+        (64, 0, 8, True), (127, 16, 8, True), (40, 40, 0, True), (40, 41, 0, True),
+        (40, 16, 24, False), (40, 16, 25, True), (63, 62, 1, False), (63, 62, 2, True), (63, 127, 0, True),
+    ]
+    for high, low, batch, illegal in cases:
+        env.check_outputs()
+        error = await env.write(wm, (batch << 16) | (low << 8) | high)
+        assert error == illegal, f"SCHED_WM {high}/{low}/{batch}: PSLVERR expected {illegal}"
+        await env.read(wm)
+        env.check_outputs()
 
     # Locked while enabled
     await env.write(rm.BY_NAME["CTRL"].offset, 1)
@@ -314,7 +332,7 @@ async def few_transfers(env, count, rng):
     """Run count writes that each change a register, ending with CTRL.ENABLE set."""
     wm = rm.BY_NAME["SCHED_WM"].offset
     for index in range(count - 1):
-        await env.write(wm, (8 << 16) | (16 << 8) | (20 + index + rng.randint(0, 9)))
+        await env.write(wm, (4 << 16) | (16 << 8) | (24 + index + rng.randint(0, 9)))
     await env.write(rm.BY_NAME["CTRL"].offset, 1)
 
 
