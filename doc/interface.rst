@@ -301,7 +301,8 @@ Partition reserves
 
 The read side has 60 host entries and the write side 63. For each side, partition p holds occ(p) entries: a read
 from its AR handshake to its R handshake, a write from its AW handshake until its data has been read for the WR or
-it has merged into an older entry of the same line. The shared pool is the entry count less the sum over every
+it has merged into an older entry of the same line. After a fatal PHY error a write also leaves when its entry is
+freed without a WR. The shared pool is the entry count less the sum over every
 partition of max(occ(p), RESERVE(p)), and it can be negative after a commit. Bit p of the ready vector is set when
 an entry is free and either occ(p) < RESERVE(p) or the pool is positive. Error requests need an entry but no
 reserve.
