@@ -1,7 +1,9 @@
 // Assertions for the read queue.
 module qdc_read_queue_checker
   import qdc_pkg::*;
-(
+#(
+    parameter int unsigned FATAL_BOUND = 256  // cycles an entry may live after a fatal PHY error
+) (
     // Assertions read only some fields of the structs and vectors they are given
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                            clk_i,
@@ -125,6 +127,25 @@ module qdc_read_queue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) rq_wq_fill_abort_o.valid |-> $past(
       phy_fatal_i
   ));
+
+  // Every entry leaves after the error, a completed or aborted read at one per cycle.
+  for (genvar e = 0; e < RQ_DEPTH; e++) begin : gen_fatal
+    logic [31:0] fatal_age_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fatal_age_q <= '0;
+      end else if (!phy_fatal_i || !valid_q[e]) begin
+        fatal_age_q <= '0;
+      end else begin
+        fatal_age_q <= fatal_age_q + 1;
+      end
+    end
+
+    a_fatal_entry_leaves :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      fatal_age_q < FATAL_BOUND);
+  end
 
   // FILL HANDSHAKE
   a_fill_request_held :
