@@ -157,7 +157,9 @@ def test_top(sim_build, module, testcase):
     run_case(sim_build, module, testcase)
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
-def test_top_known_issue(sim_build, module, testcase):
-    run_case(sim_build, module, testcase)
+if KNOWN_ISSUES:
+
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
+    def test_top_known_issue(sim_build, module, testcase):
+        run_case(sim_build, module, testcase)
