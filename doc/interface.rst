@@ -287,7 +287,7 @@ offset     name              access fields
 0x050      SCHED_WM          RW     [6:0] WM_HIGH, [14:8] WM_LOW, [22:16] MIN_WR_BATCH
 0x054      SCHED_PAGE        RW     [5:0] HIT_CAP, [15:8] IDLE_TIMEOUT (cycles)
 0x060      REF_CFG           RW     [2:0] POSTPONE_MAX, [6:4] PULLIN_MAX
-0x064      RH_CFG            RW     [13:0] RH_THRESHOLD
+0x064      RH_CFG            RW*    [13:0] RH_THRESHOLD
 0x070      ACCT_WINDOW       RW     [19:0] WINDOW_LEN (cycles)
 0x074      ACCT_ACT_WINDOW   RW     [19:0] ACT window (cycles)
 0x078      ACCT_COST         RW     [7:0] ACT_COST, [15:8] PRE_COST
@@ -376,6 +376,23 @@ Order at the interface
 Commands to different banks may be issued in any order. Read and write bursts follow their commands in command
 order. The controller may reorder requests of different lines freely, within the outcome rules above.
 
+Scheduling
+----------
+
+Requests are served first-ready and oldest-first within the partition order of Partition accounting. The rules below
+are visible at the slot interface, and tests may rely on them.
+
+- In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
+  command to it and no queued request for that row. In auto-precharge mode a RD or WR carries auto-precharge when no
+  other queued request targets the same row.
+- Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
+  that bank waited, the bank takes no further column command until it has been precharged.
+- Writes drain in batches. A batch starts when the writes that can make progress reach WM_HIGH, when no read can be
+  served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. It ends
+  at WM_LOW, after WM_HIGH - WM_LOW WRs, when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when a read
+  of an urgent partition waits. A read that depends on an unsent write therefore never waits behind read traffic.
+
+
 Partition accounting
 --------------------
 
@@ -405,8 +422,8 @@ partitions, so it neither banks credit while idle nor is starved after a long id
 
 A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
 capped partition gets no column or row command, and its ready bits rely on its reserve alone. Commands already picked
-when the cap is reached still issue, so the usage at the window's end is at most the ceiling plus the charges of 6
-cycles, 6 x (8 + 2 x max(ACT_COST, PRE_COST)) DRAM clocks. A CEIL_PCT of 100 or more never caps.
+when the cap is reached still issue, so the usage at the window's end is at most the ceiling plus the charges of 8
+cycles, 8 x (8 + 2 x max(ACT_COST, PRE_COST)) DRAM clocks. A CEIL_PCT of 100 or more never caps.
 
 Activation limits run in their own ACT windows of ACCT_ACT_WINDOW cycles, which start with the first accounting window
 and follow back to back. Once a partition's ACTs in the current ACT window reach ACT_LIMIT(p), it gets no further ACT
@@ -441,16 +458,21 @@ entry whose count is zero is empty and matches no row. An ACT of a row held in t
 one. An ACT of any other row replaces the entry with the smallest count, the lowest-numbered one among equals, and
 takes that count plus one. A cleared table has every count zero.
 The table's count for a row is therefore never below the true number of ACTs of that row since the table was last
-cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD or above, the bank becomes RFM-pending. A count
-can pass the threshold only after RH_THRESHOLD has been lowered. No further ACT or column command goes to the bank
-until it has been mitigated. The controller then precharges the bank set and sends
+cleared. When an ACT brings a row's count to RH_CFG.RH_THRESHOLD, the bank becomes RFM-pending. From the sixth cycle
+after that ACT's cycle, no ACT or column command goes to the bank until it has been mitigated. The controller then
+precharges the bank set and sends
 RFMsb to it, or, with CTRL.RFM_ALL_BANK set, precharges the rank and sends RFMab. An RFMsb mitigates each bank of its
 set and an RFMab each bank of its rank, and every mitigated bank's table is cleared. REFab and REFsb are not
 mitigations.
 
 The resulting rule, checked by the device model, is that between two mitigations of a bank, and before its first,
 no row of the bank receives more than RH_THRESHOLD ACTs. It holds for any access pattern provided tRC is longer than
-the tracker latency, 48 DRAM clocks. RH_THRESHOLD must lie in 1 to 16,383, and a write outside gives PSLVERR.
+the tracker latency, 48 DRAM clocks. RH_THRESHOLD must lie in 2 to 16,383, and a write outside gives PSLVERR.
+RH_CFG, like the timing registers, takes writes only while CTRL.ENABLE is low. A threshold of 1 is refused because
+the ACT that opens a row would then make its bank pending before the row's column command could issue, and no
+request to the bank would ever complete.
+
+After a fatal PHY error no command is issued, so refresh and RFM obligations end with it.
 
 
 Enable and bring-up
