@@ -486,7 +486,9 @@ point. Clearing CTRL.ENABLE under traffic is not supported.
 Resets
 ------
 
-A core reset alone (``rst_ni``) clears every queue, the return buffer, all registers and every sticky status.
+A core reset alone (``rst_ni``) clears every queue, the return buffer, all registers and every sticky status. A read
+burst that arrives after the reset ends and before the first RD issued after it is dropped without an error, because
+it belongs to a read that the reset discarded.
 While it is asserted and until CTRL.ENABLE is set again, no AXI channel is ready and ``rd_part_ready`` and
 ``wr_part_ready`` are zero. Transactions in flight are lost, so the AXI master must be reset with the core. APB
 accesses during a core reset complete with PSLVERR.

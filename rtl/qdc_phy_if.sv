@@ -204,7 +204,10 @@ module qdc_phy_if
   assign expect_push  = rd_event;
 
   // Arrival check
+  // A burst of a read issued before a core reset can still arrive after the reset ends. Bursts are
+  // therefore checked only from the first RD after reset, so such a stale burst is dropped.
   logic phy_fatal_q;
+  logic rd_since_reset_q;
   logic head_due;
   logic burst_accept;
   logic fatal_set;
@@ -212,19 +215,23 @@ module qdc_phy_if
 
   assign head_due     = !expect_empty && (expect_head.due == cycle_q);
   assign burst_accept = !phy_fatal_q && phy_rddata_valid_i && head_due;
-  assign fatal_set    = !phy_fatal_q && (phy_rddata_valid_i != head_due);
+  assign fatal_set    = !phy_fatal_q && rd_since_reset_q && (phy_rddata_valid_i != head_due);
   assign fatal_drain  = phy_fatal_q && !expect_empty;
   assign expect_pop   = burst_accept || fatal_drain;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q        <= '0;
-      expect_head_q  <= '0;
-      expect_tail_q  <= '0;
-      expect_count_q <= '0;
-      phy_fatal_q    <= 1'b0;
+      cycle_q          <= '0;
+      expect_head_q    <= '0;
+      expect_tail_q    <= '0;
+      expect_count_q   <= '0;
+      phy_fatal_q      <= 1'b0;
+      rd_since_reset_q <= 1'b0;
     end else begin
       cycle_q <= cycle_q + 1'b1;
+      if (rd_event) begin
+        rd_since_reset_q <= 1'b1;
+      end
       if (expect_push) begin
         expect_tail_q <= expect_tail_q + 1'b1;
       end

@@ -138,9 +138,24 @@ module qdc_phy_if_checker
     rd_event |-> (rd_offset >= 1) && (rd_offset <= RD_HORIZON));
 
   // FATAL ERROR
+  // Bursts count only from the first RD after reset.
+  logic rd_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_seen_q <= 1'b0;
+    end else if (rd_event) begin
+      rd_seen_q <= 1'b1;
+    end
+  end
+
   a_fatal_on_mismatch :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (!phy_fatal_o && (phy_rddata_valid_i != due_q[0])) |=> phy_fatal_o);
+    (!phy_fatal_o && rd_seen_q && (phy_rddata_valid_i != due_q[0])) |=> phy_fatal_o);
+
+  a_stale_burst_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (!rd_seen_q && !phy_fatal_o) |=> !phy_fatal_o);
 
   a_no_fatal_on_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

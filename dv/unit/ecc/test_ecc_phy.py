@@ -327,10 +327,13 @@ def read_schedule(rng, count, cl, rd_lat, spacing=(1, 3)):
     return reads
 
 
-async def run_reads(dut, reads, deliver):
-    """Drive RD events and bursts; deliver(due) gives the cycle each burst is sent, or None."""
+async def run_reads(dut, reads, deliver, stray=()):
+    """Drive RD events and bursts; deliver(due) gives the cycle each burst is sent, or None.
+
+    stray lists cycles with an extra burst that belongs to no read.
+    """
     issue_at = {cycle: (slot, tag) for cycle, slot, _, tag in reads}
-    send_at = {}
+    send_at = {cycle: 0 for cycle in stray}
     for cycle, _, due, tag in reads:
         when = deliver(due)
         if when is not None:
@@ -410,11 +413,20 @@ async def test_phy_fatal_early_and_unexpected(dut):
         dut, reads, lambda due: due - 1 if due == early_due else due, early_due - 1)
     assert fatal_cycle == early_due
 
-    # a burst with nothing outstanding
+    # a burst before the first RD after reset belongs to a discarded read and is dropped
     await reset(dut)
-    outputs, fatal_cycle = await run_reads(dut, [(200, 0, 500, 1)], lambda due: 5 if due else None)
-    assert fatal_cycle == 6
-    assert len(outputs) == 1 and outputs[0][2] == 1
+    for now in range(12):
+        dut.phy_rddata_valid_i.value = int(now == 3)
+        await FallingEdge(dut.clk_i)
+        assert dut.phy_fatal_o.value == 0 and dut.rd_valid_o.value == 0, f"stale burst taken in cycle {now}"
+    dut.phy_rddata_valid_i.value = 0
+
+    # a burst with nothing outstanding after a read has completed
+    reads = read_schedule(random.Random(82), 1, CL, 2)
+    stray = reads[0][2] + 5
+    outputs, fatal_cycle = await run_reads(dut, reads, lambda due: due, stray=(stray,))
+    assert fatal_cycle == stray + 1
+    assert len(outputs) == 1 and outputs[0][2] == 0
 
 
 @cocotb.test()
