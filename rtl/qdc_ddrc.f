@@ -14,7 +14,9 @@ rtl/qdc_ecc_enc.sv
 rtl/qdc_fe_read.sv
 rtl/qdc_fe_write.sv
 rtl/qdc_find_first.sv
+rtl/qdc_part_acct.sv
 rtl/qdc_part_credit.sv
+rtl/qdc_part_order.sv
 rtl/qdc_phy_if.sv
 rtl/qdc_ram_1r1w.sv
 rtl/qdc_rank_timer.sv

@@ -100,6 +100,7 @@ module qdc_ddrc
   logic          phy_fatal;
   logic          wq_regs_poisoned_fill;
   qdc_dec_out_t  dec_out;
+  logic          acct_regs_window_end;
 
   qdc_regs u_regs (
     .clk_i                 (clk),
@@ -121,33 +122,15 @@ module qdc_ddrc
     .ue_event_i            (dec_out.valid & dec_out.ue),
     .ce_event_i            (dec_out.valid & dec_out.ce),
     .poisoned_fill_i       (wq_regs_poisoned_fill),
-    .acct_regs_window_end_i(1'b1),
+    .acct_regs_window_end_i(acct_regs_window_end),
     .cfg_o                 (cfg),
     .part_cfg_o            (part_cfg),
     .irq_o                 (irq)
   );
 
   // PARTITION ORDER
-  // Rotating order until the accounting unit drives it.
+  // Driven by the accounting unit below.
   qdc_part_order_t part_order;
-  logic [PART_W-1:0] order_rotation_q;
-
-  always_ff @(posedge clk or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      order_rotation_q <= '0;
-    end else if (cfg.enable) begin
-      order_rotation_q <= order_rotation_q + PART_W'(1);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned position = 0; position < NUM_PART; position++) begin
-      part_order.order[position] = order_rotation_q + PART_W'(position);
-    end
-    part_order.urgent      = '0;
-    part_order.capped      = '0;
-    part_order.act_limited = '0;
-  end
 
   // FRONT END
   qdc_rd_install_t fe_rq_install;
@@ -325,6 +308,20 @@ module qdc_ddrc
     .ref_tc_maint_o       (ref_tc_maint),
     .ref_sched_block_o    (ref_sched_block),
     .ref_sched_init_done_o(ref_sched_init_done)
+  );
+
+  // PARTITION ACCOUNTING
+  qdc_part_acct u_part_acct (
+    .clk_i                 (clk),
+    .rst_ni                (rst_core_n),
+    .cfg_i                 (cfg),
+    .part_cfg_i            (part_cfg),
+    .tc_issue_i            (tc_issue),
+    .rq_sched_entry_i      (rq_sched_entry),
+    .wq_sched_entry_i      (wq_sched_entry),
+    .ref_acct_init_done_i  (ref_sched_init_done),
+    .acct_regs_window_end_o(acct_regs_window_end),
+    .acct_part_order_o     (part_order)
   );
 
   // PHY INTERFACE AND ECC

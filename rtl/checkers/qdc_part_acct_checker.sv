@@ -1,0 +1,174 @@
+// Assertions on the partition order, ceilings, virtual-time clamp and accounting windows.
+// Checkers take whole structs and read only the fields their properties need.
+/* verilator lint_off UNUSEDSIGNAL */
+module qdc_part_acct_checker
+  import qdc_pkg::*;
+#(
+    parameter int unsigned VT_W = 32
+) (
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input qdc_cfg_t                   cfg_i,
+    input qdc_part_cfg_t              part_cfg_i            [NUM_PART],
+    input qdc_issue_t                 tc_issue_i            [NUM_LANE],
+    input logic                       ref_acct_init_done_i,
+    input logic                       acct_regs_window_end_o,
+    input qdc_part_order_t            acct_part_order_o,
+    input logic            [VT_W-1:0] vt_i                  [NUM_PART],
+    input logic            [VT_W-1:0] vmin_i
+);
+
+  // START OF CHECKS
+  // Every variable, the ports of this checker included, starts from a random
+  // value, so a clock edge can be seen before the testbench drives the reset.
+  // Checks start after the first clock edge in reset.
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_on <= 1'b1;
+    end
+  end
+
+  // The reset both clears the history flops and disables the properties.
+  /* verilator lint_off SYNCASYNCNET */
+
+  localparam logic [VT_W-1:0] VT_SPAN = VT_W'(1) << (VT_W - 4);
+
+  qdc_part_order_t order;
+
+  assign order = acct_part_order_o;
+
+  // PERMUTATION
+  logic [NUM_PART-1:0] listed;
+  logic [NUM_PART-1:0] urgent_by_position;
+
+  always_comb begin
+    listed = '0;
+    for (int k = 0; k < NUM_PART; k++) begin
+      listed[order.order[k]] = 1'b1;
+      urgent_by_position[k]  = order.urgent[order.order[k]];
+    end
+  end
+
+  a_order_permutation :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) &listed);
+
+  // URGENT FIRST
+  for (genvar k = 1; k < NUM_PART; k++) begin : gen_urgent_first
+    a_urgent_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        urgent_by_position[k] |-> urgent_by_position[k-1]);
+  end
+
+  // WINDOWS
+  // The checker keeps its own copy of each window's length and its own count of cycles.
+  logic        running_q;
+  logic [19:0] window_len_q;
+  logic [31:0] window_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q      <= 1'b0;
+      window_len_q   <= '0;
+      window_cycle_q <= '0;
+    end else begin
+      running_q <= ref_acct_init_done_i;
+      if (acct_regs_window_end_o) begin
+        window_len_q   <= cfg_i.acct.window_len;
+        window_cycle_q <= '0;
+      end else begin
+        window_cycle_q <= window_cycle_q + 1;
+      end
+    end
+  end
+
+  a_first_window_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      ref_acct_init_done_i && !running_q |-> acct_regs_window_end_o);
+
+  a_window_end_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      running_q && ref_acct_init_done_i
+      |-> acct_regs_window_end_o == (window_cycle_q == 32'(window_len_q) - 1));
+
+  a_no_window_end_before_init :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      !ref_acct_init_done_i |-> !acct_regs_window_end_o);
+
+  // CEILINGS
+  // Usage is summed here from the issue lanes, apart from the unit's own pipeline.
+  longint unsigned usage_q    [NUM_PART];
+  longint unsigned act_cost_q;
+  longint unsigned pre_cost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      usage_q    <= '{default: 0};
+      act_cost_q <= 0;
+      pre_cost_q <= 0;
+    end else if (acct_regs_window_end_o) begin
+      usage_q    <= '{default: 0};
+      act_cost_q <= longint'(cfg_i.acct.act_cost);
+      pre_cost_q <= longint'(cfg_i.acct.pre_cost);
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        longint unsigned charge;
+        charge = 0;
+        if (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].part == PART_W'(p)
+            && ((tc_issue_i[LANE_COL].cmd == CMD_RD && tc_issue_i[LANE_COL].tag.kind != RTAG_SCRUB)
+                || tc_issue_i[LANE_COL].cmd == CMD_WR)) begin
+          charge += longint'(SLOTS);
+        end
+        for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
+          if (tc_issue_i[lane].valid && tc_issue_i[lane].part == PART_W'(p)) begin
+            if (tc_issue_i[lane].cmd == CMD_ACT) begin
+              charge += act_cost_q;
+            end else if (tc_issue_i[lane].cmd == CMD_PRE && tc_issue_i[lane].charged) begin
+              charge += pre_cost_q;
+            end
+          end
+        end
+        usage_q[p] <= usage_q[p] + charge;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : gen_ceiling
+    a_capped_at_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        order.capped[p] |-> (part_cfg_i[p].ceil_pct < 7'd100) && (100 * usage_q[p]
+            >= longint'(part_cfg_i[p].ceil_pct) * longint'(SLOTS) * longint'(window_len_q)));
+  end
+
+  // VIRTUAL-TIME CLAMP
+  logic [VT_W-1:0] vmin_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vmin_q <= '0;
+    end else begin
+      vmin_q <= vmin_i;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : gen_clamp
+    logic [VT_W-1:0] offset;
+
+    assign offset = vt_i[p] - vmin_q;
+
+    a_vt_within_span :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        !offset[VT_W-1] && (offset <= VT_SPAN));
+  end
+
+  // COVERAGE
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.urgent);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.capped);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.act_limited);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      running_q && acct_regs_window_end_o);
+
+endmodule
