@@ -155,6 +155,8 @@ module qdc_regs
   } part_cfg_reg_t;
 
   // LIMITS AND RESET VALUES
+  localparam int unsigned WINDOW_LEN_MIN = 256;
+  localparam int unsigned ACT_WINDOW_MIN = 16;
   localparam int unsigned CL_MIN = 32;
   localparam int unsigned CL_MAX = 80;
   localparam int unsigned CWL_MIN = 32;
@@ -394,7 +396,18 @@ module qdc_regs
     end
   end
 
-  assign access_error = !mapped || (apb_regs_write && (read_only || locked || value_error));
+  // Accounting window lengths
+  // The 20-bit fields cap both windows at 1,048,575, so only the lower bounds are checked.
+  logic [19:0] wdata_length;
+  logic        acct_value_error;
+
+  assign wdata_length = apb_regs_wdata[19:0];
+  assign acct_value_error = ((apb_regs_addr == REG_ACCT_WINDOW)
+      && (wdata_length < 20'(WINDOW_LEN_MIN)))
+      || ((apb_regs_addr == REG_ACCT_ACT_WINDOW) && (wdata_length < 20'(ACT_WINDOW_MIN)));
+
+  assign access_error = !mapped
+      || (apb_regs_write && (read_only || locked || value_error || acct_value_error));
   assign write = access && apb_regs_write && !access_error;
 
   assign wr_ctrl = write && (apb_regs_addr == REG_CTRL);

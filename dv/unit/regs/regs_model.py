@@ -135,6 +135,8 @@ RESERVE_SUM_MAX = 60
 CL_RANGE = (32, 80)
 CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
+WINDOW_LEN_RANGE = (256, 1_048_575)
+ACT_WINDOW_RANGE = (16, 1_048_575)
 
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
@@ -225,6 +227,10 @@ class RegModel:
                 row_bits = data & 0x1F
                 if not ROW_BITS_RANGE[0] <= row_bits <= ROW_BITS_RANGE[1]:
                     return True
+        if reg.name == "ACCT_WINDOW" and not WINDOW_LEN_RANGE[0] <= data & 0xFFFFF <= WINDOW_LEN_RANGE[1]:
+            return True
+        if reg.name == "ACCT_ACT_WINDOW" and not ACT_WINDOW_RANGE[0] <= data & 0xFFFFF <= ACT_WINDOW_RANGE[1]:
+            return True
         if reg.access == "W1C":
             self.int_status &= ~data & reg.mask
         elif reg.access == "COMMIT":
