@@ -19,6 +19,7 @@ module qdc_sched_bank
     /* verilator lint_on UNUSEDSIGNAL */
     input  qdc_row_pick_t                  sched_row_pick_i       [       2],
     input  logic            [NUM_BANK-1:0] bank_hit_live_s1a_i,
+    input  logic            [NUM_BANK-1:0] bank_hit_urgent_s1a_i,
     input  logic            [NUM_BANK-1:0] bank_miss_s1a_i,
     input  logic            [NUM_BANK-1:0] rq_bank_hit_any_s1a_i,
     input  logic            [NUM_BANK-1:0] rq_bank_hit_multi_s1a_i,
@@ -28,6 +29,7 @@ module qdc_sched_bank
     output logic            [NUM_BANK-1:0] bank_wr_ok_o,
     output logic            [NUM_BANK-1:0] bank_act_ok_o,
     output logic            [NUM_BANK-1:0] bank_pre_ok_o,
+    output logic            [NUM_BANK-1:0] bank_pre_ok_urgent_o,
     output logic            [NUM_BANK-1:0] bank_ap_ok_o,
     output logic            [NUM_BANK-1:0] bank_idle_s1a_o
 );
@@ -173,6 +175,8 @@ module qdc_sched_bank
       bank_act_ok_o[b] = !open && tc_bank_state_i[b].act_ok && !blocked && !row_mask[b];
       bank_pre_ok_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
           && (!bank_hit_live_s1a_i[b] || cap_reached[b]);
+      bank_pre_ok_urgent_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
+          && (!bank_hit_urgent_s1a_i[b] || cap_reached[b]);
       bank_ap_ok_o[b] = auto_precharge_i && !hit_elsewhere;
     end
   end

@@ -17,6 +17,7 @@ module qdc_sched_select
     input  logic             [NUM_BANK-1:0] bank_col_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_i,
     input  logic             [NUM_BANK-1:0] bank_ap_ok_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -31,6 +32,7 @@ module qdc_sched_select
     output logic             [   DEPTH-1:0] pre_oldest_s1a_o,
     output logic             [   DEPTH-1:0] ap_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_live_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_urgent_s1a_o,
     output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
@@ -62,6 +64,7 @@ module qdc_sched_select
   logic [DEPTH-1:0] is_fill;
   logic [DEPTH-1:0] direction_ok;
   logic [DEPTH-1:0] capped;
+  logic [DEPTH-1:0] urgent;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
   logic [DEPTH-1:0] pre_cand;
@@ -84,11 +87,13 @@ module qdc_sched_select
     assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
     assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
     assign capped[j] = |(part_capped_i & part_onehot[j]);
+    assign urgent[j] = |(part_urgent_i & part_onehot[j]);
     assign wants = pick_enable_i && entry_i[j].valid && direction_ok[j];
 
     assign col_cand[j] = wants && entry_i[j].hit && bank_col_ok_i[bank] && !entry_mask[j];
     assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank];
-    assign pre_cand[j] = wants && !entry_i[j].hit && bank_pre_ok_i[bank];
+    assign pre_cand[j] = wants && !entry_i[j].hit
+        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
 
     assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
@@ -198,8 +203,10 @@ module qdc_sched_select
   // BANK SUMMARY
   logic [NUM_BANK-1:0] hit_valid_rows      [DEPTH];
   logic [NUM_BANK-1:0] hit_live_rows       [DEPTH];
+  logic [NUM_BANK-1:0] hit_urgent_rows     [DEPTH];
   logic [NUM_BANK-1:0] miss_rows           [DEPTH];
   logic [NUM_BANK-1:0] bank_hit_live;
+  logic [NUM_BANK-1:0] bank_urgent;
   logic [NUM_BANK-1:0] bank_miss;
   logic [NUM_BANK-1:0] bank_hit_any;
   logic [NUM_BANK-1:0] bank_hit_multi;
@@ -212,9 +219,18 @@ module qdc_sched_select
 
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
-      hit_valid_rows[j] = hit_valid[j] ? bank_onehot[j] : '0;
-      hit_live_rows[j]  = hit_live[j] ? bank_onehot[j] : '0;
-      miss_rows[j]      = miss_live[j] ? bank_onehot[j] : '0;
+      hit_valid_rows[j]  = hit_valid[j] ? bank_onehot[j] : '0;
+      hit_live_rows[j]   = hit_live[j] ? bank_onehot[j] : '0;
+      hit_urgent_rows[j] = (hit_live[j] && urgent[j]) ? bank_onehot[j] : '0;
+      miss_rows[j]       = miss_live[j] ? bank_onehot[j] : '0;
+    end
+  end
+
+  // Hits of urgent partitions alone hold an urgent partition's PRE.
+  always_comb begin
+    bank_urgent = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      bank_urgent |= hit_urgent_rows[j];
     end
   end
 
@@ -273,6 +289,7 @@ module qdc_sched_select
       pre_oldest_s1a_o <= '0;
       ap_s1a_o <= '0;
       bank_hit_live_s1a_o <= '0;
+      bank_urgent_s1a_o <= '0;
       bank_miss_s1a_o <= '0;
       bank_hit_any_s1a_o <= '0;
       bank_hit_multi_s1a_o <= '0;
@@ -288,6 +305,7 @@ module qdc_sched_select
       pre_oldest_s1a_o <= pre_oldest;
       ap_s1a_o <= ap_entry;
       bank_hit_live_s1a_o <= bank_hit_live;
+      bank_urgent_s1a_o <= bank_urgent;
       bank_miss_s1a_o <= bank_miss;
       bank_hit_any_s1a_o <= bank_hit_any;
       bank_hit_multi_s1a_o <= bank_hit_multi;

@@ -115,13 +115,16 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] bank_wr_ok;
   logic [NUM_BANK-1:0] bank_act_ok;
   logic [NUM_BANK-1:0] bank_pre_ok;
+  logic [NUM_BANK-1:0] bank_pre_ok_urgent;
   logic [NUM_BANK-1:0] bank_ap_ok;
   logic [NUM_BANK-1:0] bank_idle_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_live_s1a;
+  logic [NUM_BANK-1:0] rq_bank_hit_urgent_s1a;
   logic [NUM_BANK-1:0] rq_bank_miss_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_any_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_multi_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_live_s1a;
+  logic [NUM_BANK-1:0] wq_bank_hit_urgent_s1a;
   logic [NUM_BANK-1:0] wq_bank_miss_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_any_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_multi_s1a;
@@ -138,6 +141,7 @@ module qdc_scheduler
       .sched_col_pick_i       (sched_col_pick_q),
       .sched_row_pick_i       (sched_row_pick_q),
       .bank_hit_live_s1a_i    (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
+      .bank_hit_urgent_s1a_i  (rq_bank_hit_urgent_s1a | wq_bank_hit_urgent_s1a),
       .bank_miss_s1a_i        (rq_bank_miss_s1a | wq_bank_miss_s1a),
       .rq_bank_hit_any_s1a_i  (rq_bank_hit_any_s1a),
       .rq_bank_hit_multi_s1a_i(rq_bank_hit_multi_s1a),
@@ -147,6 +151,7 @@ module qdc_scheduler
       .bank_wr_ok_o           (bank_wr_ok),
       .bank_act_ok_o          (bank_act_ok),
       .bank_pre_ok_o          (bank_pre_ok),
+      .bank_pre_ok_urgent_o   (bank_pre_ok_urgent),
       .bank_ap_ok_o           (bank_ap_ok),
       .bank_idle_s1a_o        (bank_idle_s1a)
   );
@@ -182,6 +187,7 @@ module qdc_scheduler
       .bank_col_ok_i       (bank_rd_ok),
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
+      .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
       .bank_ap_ok_i        (bank_ap_ok),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
@@ -193,6 +199,7 @@ module qdc_scheduler
       .pre_oldest_s1a_o    (rq_pre_oldest_s1a),
       .ap_s1a_o            (rq_ap_s1a),
       .bank_hit_live_s1a_o (rq_bank_hit_live_s1a),
+      .bank_urgent_s1a_o   (rq_bank_hit_urgent_s1a),
       .bank_miss_s1a_o     (rq_bank_miss_s1a),
       .bank_hit_any_s1a_o  (rq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o(rq_bank_hit_multi_s1a),
@@ -216,6 +223,7 @@ module qdc_scheduler
       .bank_col_ok_i       (bank_wr_ok),
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
+      .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
       .bank_ap_ok_i        (bank_ap_ok),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
@@ -227,6 +235,7 @@ module qdc_scheduler
       .pre_oldest_s1a_o    (wq_pre_oldest_s1a),
       .ap_s1a_o            (wq_ap_s1a),
       .bank_hit_live_s1a_o (wq_bank_hit_live_s1a),
+      .bank_urgent_s1a_o   (wq_bank_hit_urgent_s1a),
       .bank_miss_s1a_o     (wq_bank_miss_s1a),
       .bank_hit_any_s1a_o  (wq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o(wq_bank_hit_multi_s1a),
@@ -351,8 +360,9 @@ module qdc_scheduler
     assign rq_act_select[r] = act_first[r] & ~wq_act_has[r];
   end
 
+  // An ACT-limited partition's PRE would only close a row it cannot reopen.
   qdc_sched_first u_pre_first (
-      .has_i  ((rq_pre_has | wq_pre_has) & ~part_capped_s1a_q),
+      .has_i  ((rq_pre_has | wq_pre_has) & ~part_capped_s1a_q & ~part_act_limited_s1a_q),
       .ahead_i(part_ahead_s1a_q),
       .first_o(pre_first)
   );
