@@ -129,24 +129,58 @@ Partition accounting
 
 The accounting unit ``qdc_part_acct`` sees every issued command on ``tc_issue`` and the queues' scheduler entries, and
 drives the partition order (``qdc_part_order_t``: order, urgent, capped, act_limited) and the window-end pulse that
-applies staged configuration in the register file.
+applies staged configuration in the register file. The order itself is built in ``qdc_part_order``.
 
+- The unit keeps its own copies of WINDOW_LEN, the ACT window and both costs, loaded at each window boundary, so a
+  register write takes effect at the next boundary as the staged PART_CFG values do. ``acct_regs_window_end`` is high
+  in the last cycle of each window and in the cycle in which INIT_DONE rises, so the register file applies a pending
+  commit in time for the first window. It is the unit's one output that passes through a gate after its flops.
 - Charges come from ``tc_issue`` lanes 0 to 2. Lane 0 RD and WR cost 8 unless the tag is a scrub read, lanes 1 and 2
-  cost ACT_COST per ACT and PRE_COST per PRE whose ``charged`` bit is set. Usage, the floor entitlement and the ACT
-  counts are plain counters cleared at window boundaries. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a registered
-  product of the window's configuration.
+  cost ACT_COST per ACT and PRE_COST per PRE whose ``charged`` bit is set. A command issued in the last cycle of a
+  window is charged to that window.
+- Usage is held as 100 x usage in 31 bits that saturate, with the costs times 100 registered at each boundary, so
+  neither comparison needs a multiply. The floor entitlement adds FLOOR_PCT x 8 every cycle. Both are cleared at the
+  boundary, as are the ACT counts at each ACT-window boundary. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a
+  registered product of the active PART_CFG and the window's length. It is not valid in a window's first cycle, so the
+  capped bits are not set in that cycle.
 - Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
-  round(4096 / w) from a constant table and weight 0 reads as 1. Each cycle every partition's virtual time is clamped
-  into [Vmin, Vmin + 2^28], where Vmin is a registered copy, at most three cycles old, of the smallest virtual time
-  among backlogged partitions. That holds idle partitions level with the others (review finding DR-8) and keeps
-  partitions that their floors serve ahead of their weights from drifting past half the range. Comparisons are
-  modular, as signed 32-bit differences.
+  round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
+  each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside
+  the new value from the same registered operands, so the clamp adds one compare and a multiplexer to the add.
+- Vmin is a registered copy, two cycles old, of the smallest virtual time among partitions that are backlogged and
+  not capped. It is taken from the comparison matrix of the order below. The clamp holds idle partitions level with
+  the others (review finding DR-8) and keeps partitions that their floors serve ahead of their weights from drifting
+  past half the range. A capped partition is held level as an idle one is, so it banks no credit while it waits for
+  the next window and cannot hold Vmin back for the others. When no partition is backlogged, Vmin keeps its value.
+  Comparisons are modular, as signed 32-bit differences.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual
   time, then lower partition number. In the next cycle each partition's position is the count of partitions before
-  it, and the order vector is registered. The scheduler therefore sees an order computed from state two cycles old.
+  it, and the order vector is registered together with the urgent bits it was built from. The scheduler therefore
+  sees an order computed from state two cycles old.
 - Capped and activation-limited partitions keep their place in the order, and their bits tell the scheduler and the
-  front end to leave them out.
-- The virtual-time width is a parameter, so the unit testbench can run the wrap cases at a small width.
+  front end to leave them out. The scheduler also takes no PRE for an activation-limited partition, because it could
+  not reopen the bank.
+- The virtual-time width ``VT_W`` is a parameter from 24 to 32, so the unit testbench can run the wrap cases at a
+  small width. The clamp span is 2^(VT_W - 4).
+
+The latencies below count cycles from the cycle in which a command shows on ``tc_issue``.
+
+======================================= ====== =============================================================
+result                                  cycle  note
+======================================= ====== =============================================================
+usage, ACT count                        1
+capped, act_limited                     2      compared from the registered counters
+urgent                                  2      4 in the order, which carries the bits it was built from
+charge, increment, virtual time         1 to 3 one stage each
+goes-before matrix, order               4, 5
+Vmin                                    5      smallest of the virtual times of cycle 3
+======================================= ====== =============================================================
+
+The scheduler registers the capped and ACT-limited bits before S1b, and a pick issues two cycles after S1b. A
+partition therefore takes no new pick from the fourth cycle after the command that reached its ceiling or its ACT
+limit, and commands of at most five issue cycles are charged past the ceiling, within the six that the specification
+allows. Past an ACT limit, at most nine ACTs can issue: a second ACT in the cycle that reached the limit and two in
+each of the next four cycles.
 
 Partition order
 ---------------
