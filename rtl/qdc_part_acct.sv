@@ -268,13 +268,26 @@ module qdc_part_acct
   assign vmin_top = vmin + VT_SPAN;
 
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_vt
+    logic [VT_W-1:0] increment;
     logic [VT_W-1:0] vt_sum;
+    logic [VT_W-1:0] partial_sum;
+    logic [VT_W-1:0] partial_carry;
     logic [VT_W-1:0] vt_offset;
     logic            below;
     logic            above;
 
-    assign vt_sum = vt_q[p] + VT_W'(increment_q[p]);
-    assign vt_offset = vt_q[p] - vmin + VT_W'(increment_q[p]);
+    assign increment = VT_W'(increment_q[p]);
+    assign vt_sum = vt_q[p] + increment;
+
+    // Offset from Vmin, vt - vmin + increment, reduced to one carry-propagate add.
+    assign partial_sum = vt_q[p] ^ ~vmin ^ increment;
+    assign partial_carry = {
+      (vt_q[p][VT_W-2:0] & ~vmin[VT_W-2:0])
+          | (vt_q[p][VT_W-2:0] & increment[VT_W-2:0])
+          | (~vmin[VT_W-2:0] & increment[VT_W-2:0]),
+      1'b1
+    };
+    assign vt_offset = partial_sum + partial_carry;
     assign below = vt_offset[VT_W-1];
     assign above = !below && (vt_offset > VT_SPAN);
 
