@@ -202,6 +202,37 @@ async def floor_urgency(dut):
     assert not out["urgent"] >> 5 & 1, "partition above its floor still urgent"
 
 
+@cocotb.test()
+async def idle_rejoin(dut):
+    # Partition 3 stays idle while 1 and 2 wrap their 24-bit virtual times several times, then joins.
+    # Held level with the others, it takes a third of the RDs from then on, neither a burst nor nothing.
+    bench = Bench(dut, window_len=100000)
+    await bench.reset()
+    await bench.start()
+
+    def first_of(order, parts):
+        return min(parts, key=order.index)
+
+    out = await bench.step(backlogged=[1, 2])
+    for _ in range(4000):
+        out = await bench.step(backlogged=[1, 2], col=(first_of(out["order"], (1, 2)), 0, 0))
+
+    # The order takes five cycles to see partition 3, which then ties with the partition at Vmin.
+    served = {1: 0, 2: 0, 3: 0}
+    first_service = None
+    for index in range(600):
+        part = first_of(out["order"], (1, 2, 3))
+        out = await bench.step(backlogged=[1, 2, 3], col=(part, 0, 0))
+        served[part] += 1
+        if part == 3 and first_service is None:
+            first_service = index
+            assert first_service <= 10, f"rejoining partition first served after {first_service} cycles"
+        if index == 100:
+            assert 20 <= served[3] <= 50, f"rejoining partition got {served[3]} of the first 100 RDs"
+    share = served[3] / sum(served.values())
+    assert abs(share - 1 / 3) < 0.03, f"rejoining partition got {share:.3f} of the RDs, {served}"
+
+
 # RUNNER
 def test_part_acct_smoke():
     from cocotb_tools.runner import get_results, get_runner
@@ -234,4 +265,4 @@ def test_part_acct_smoke():
         results_xml=str(build_root / "acct_smoke" / "results.xml"),
     )
     total, failed = get_results(results)
-    assert total == 4 and failed == 0, f"{failed} of {total} smoke tests failed"
+    assert total == 5 and failed == 0, f"{failed} of {total} smoke tests failed"
