@@ -143,6 +143,65 @@ module qdc_part_acct_checker
             >= longint'(part_cfg_i[p].ceil_pct) * longint'(SLOTS) * longint'(window_len_q)));
   end
 
+  // ACTIVATION LIMITS
+  // ACT windows follow back to back from the first accounting window. A length written to the
+  // register is taken at the next accounting boundary, and a running ACT window keeps its own.
+  logic [19:0] act_window_len_q;  // as of the last accounting boundary
+  logic [19:0] act_window_run_q;  // of the running ACT window
+  logic [19:0] act_window_cycle_q;
+  logic [ 8:0] act_count_q                                             [NUM_PART];
+  logic [19:0] act_window_len;
+  logic        act_window_start;
+
+  assign act_window_len = acct_regs_window_end_o ? cfg_i.acct.act_window : act_window_len_q;
+  assign act_window_start = (ref_acct_init_done_i && !running_q)
+      || (running_q && (act_window_cycle_q == act_window_run_q - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_window_len_q   <= '0;
+      act_window_run_q   <= '0;
+      act_window_cycle_q <= '0;
+      act_count_q        <= '{default: '0};
+    end else begin
+      act_window_len_q <= act_window_len;
+      if (act_window_start) begin
+        act_window_run_q   <= act_window_len;
+        act_window_cycle_q <= '0;
+        act_count_q        <= '{default: '0};
+      end else begin
+        act_window_cycle_q <= act_window_cycle_q + 1'b1;
+        for (int p = 0; p < NUM_PART; p++) begin
+          logic [8:0] count;
+          count = act_count_q[p];
+          for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
+            if (tc_issue_i[lane].valid && tc_issue_i[lane].cmd == CMD_ACT
+                && tc_issue_i[lane].part == PART_W'(p) && count != '1) begin
+              count = count + 1'b1;
+            end
+          end
+          act_count_q[p] <= count;
+        end
+      end
+    end
+  end
+
+  logic [NUM_PART-1:0] act_at_limit;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      act_at_limit[p] = act_count_q[p] >= 9'(part_cfg_i[p].act_limit);
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : gen_act_limit
+    a_act_limited_at_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        order.act_limited[p] |-> $past(
+        act_at_limit[p]
+    ));
+  end
+
   // VIRTUAL-TIME CLAMP
   logic [VT_W-1:0] vmin_q;
 
