@@ -233,6 +233,34 @@ async def idle_rejoin(dut):
     assert abs(share - 1 / 3) < 0.03, f"rejoining partition got {share:.3f} of the RDs, {served}"
 
 
+@cocotb.test()
+async def settings_at_boundary(dut):
+    # Window lengths written mid-window take effect at the next accounting boundary. The ACT window
+    # running at that boundary keeps its length, and the next one takes the new length.
+    bench = Bench(dut, window_len=300, act_window=16)
+    bench.act_limit[6] = 1
+    bench.apply_part_cfg()
+    await bench.reset()
+    rise = await bench.start()
+
+    pulses = []
+    act_cycle = rise + 306  # second cycle of the first 40-cycle ACT window, which starts at rise + 305
+    limited = {}
+    while bench.cycle < rise + 900:
+        if bench.cycle == rise + 100:
+            dut.window_len.value = 500
+            dut.act_window.value = 40
+        rows = [(6, 1, 1)] if bench.cycle + 1 == act_cycle else []
+        out = await bench.step(backlogged=[6], rows=rows)
+        if out["window_end"]:
+            pulses.append(bench.cycle - rise)
+        limited[bench.cycle - rise] = out["act_limited"] >> 6 & 1
+    assert pulses == [300, 800], f"window ends at {pulses} cycles after INIT_DONE, expected [300, 800]"
+    assert not limited[306], "ACT limit set in the cycle of the ACT"
+    assert all(limited[offset] for offset in range(311, 345)), "ACT limit not held through the 40-cycle window"
+    assert not limited[350], "ACT limit kept past the 40-cycle window"
+
+
 # RUNNER
 def test_part_acct_smoke():
     from cocotb_tools.runner import get_results, get_runner
@@ -265,4 +293,4 @@ def test_part_acct_smoke():
         results_xml=str(build_root / "acct_smoke" / "results.xml"),
     )
     total, failed = get_results(results)
-    assert total == 5 and failed == 0, f"{failed} of {total} smoke tests failed"
+    assert total == 6 and failed == 0, f"{failed} of {total} smoke tests failed"
