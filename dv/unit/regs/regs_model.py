@@ -135,6 +135,8 @@ RESERVE_SUM_MAX = 60
 CL_RANGE = (32, 80)
 CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
+WINDOW_LEN_RANGE = (256, 1_048_575)
+ACT_WINDOW_RANGE = (16, 1_048_575)
 RH_THRESHOLD_RANGE = (1, 16383)
 WM_HIGH_RANGE = (1, 63)  # the write side's host entries
 
@@ -145,6 +147,7 @@ def sched_wm_legal(data):
     low = (data >> 8) & 0x7F
     batch = (data >> 16) & 0x7F
     return WM_HIGH_RANGE[0] <= high <= WM_HIGH_RANGE[1] and low < high and batch <= high - low
+
 
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
@@ -237,6 +240,10 @@ class RegModel:
                 row_bits = data & 0x1F
                 if not ROW_BITS_RANGE[0] <= row_bits <= ROW_BITS_RANGE[1]:
                     return True
+        if reg.name == "ACCT_WINDOW" and not WINDOW_LEN_RANGE[0] <= data & 0xFFFFF <= WINDOW_LEN_RANGE[1]:
+            return True
+        if reg.name == "ACCT_ACT_WINDOW" and not ACT_WINDOW_RANGE[0] <= data & 0xFFFFF <= ACT_WINDOW_RANGE[1]:
+            return True
         if reg.name == "RH_CFG" and not RH_THRESHOLD_RANGE[0] <= data & 0xFFFF <= RH_THRESHOLD_RANGE[1]:
             return True
         if reg.access == "W1C":
