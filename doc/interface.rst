@@ -411,8 +411,8 @@ window in 16 to 1,048,575, and a write outside these ranges gives PSLVERR with n
 A partition is backlogged while at least one of its requests waits for a DRAM command. The partitions are served in
 this order:
 
-#. Urgent partitions. Partition p is urgent while it is backlogged and 100 x usage < FLOOR_PCT(p) x 8 x c, where c is
-   the number of cycles elapsed in the window.
+#. Urgent partitions. Partition p is urgent while it is backlogged, neither capped nor activation-limited, and
+   100 x usage < FLOOR_PCT(p) x 8 x c, where c is the number of cycles elapsed in the window.
 #. Every other partition that is not capped.
 
 Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time

@@ -198,6 +198,7 @@ module qdc_part_acct
   logic [ LIMIT_W-1:0] limit_q   [NUM_PART];
   logic [NUM_PART-1:0] urgent_q;
   logic [NUM_PART-1:0] capped_q;
+  logic [NUM_PART-1:0] act_limited_q;
 
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_usage
     logic [USAGE_W:0] usage_sum;
@@ -225,15 +226,16 @@ module qdc_part_acct
           entitled_q[p] <= entitled_q[p] + LIMIT_W'({part_cfg_i[p].floor_pct, 3'b000});
           capped_q[p]   <= capped_q[p] || over_limit;
         end
-        limit_q[p]  <= (LIMIT_W'(part_cfg_i[p].ceil_pct) * LIMIT_W'(acct_q.window_len)) << 3;
-        urgent_q[p] <= running_q && backlogged_q[p] && (usage100_q[p] < USAGE_W'(entitled_q[p]));
+        limit_q[p] <= (LIMIT_W'(part_cfg_i[p].ceil_pct) * LIMIT_W'(acct_q.window_len)) << 3;
+        // A partition that cannot be served is never urgent, so it cannot cut write batches short.
+        urgent_q[p] <= running_q && backlogged_q[p] && !capped_q[p] && !act_limited_q[p]
+            && (usage100_q[p] < USAGE_W'(entitled_q[p]));
       end
     end
   end
 
   // ACTIVATION LIMITS
-  logic [ACT_COUNT_W-1:0] act_count_q   [NUM_PART];
-  logic [   NUM_PART-1:0] act_limited_q;
+  logic [ACT_COUNT_W-1:0] act_count_q[NUM_PART];
 
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_act
     logic [ACT_COUNT_W:0] act_sum;
