@@ -12,7 +12,7 @@ const
 
   -- A read that matches an entry still holding older pending reads waits
   -- until they have sent their RD. Set false to check whether that rule is needed.
-  FWD_WAITS_FOR_PENDING: true;
+  FWD_WAITS_FOR_PENDING: false;
 
   -- Poison that only reached a line through a fill of an already poisoned
   -- line is counted as a failure at the end. Set true to see such a case.

@@ -18,7 +18,7 @@ const
   EXPORT_FROM_NEXT: true;      -- scheduler exports are computed from the next state
   S1B_SKIPS_OWN_PICK: true;    -- S1b never picks what its output register holds
 
-  FWD_WAITS_FOR_PENDING: true;
+  FWD_WAITS_FOR_PENDING: false;
 
 type
   read_t: 0..NUM_READ-1;
