@@ -2,7 +2,7 @@ import random
 
 import pytest
 
-from . import ecc_ref
+from . import ecc_ref, part_model
 from .device_model import (
     CMD_ACT,
     CMD_PRE,
@@ -361,3 +361,108 @@ def test_tlm_b_order():
     tlm.write_accepted(2, 2, 1, bytes(64), 1, RESP_OKAY)
     with pytest.raises(ModelMismatch):
         tlm.write_response(5, 2, RESP_OKAY)
+
+
+# PARTITION MODEL
+
+
+def test_inverse_weights():
+    assert [part_model.inv_weight(w) for w in range(16)] == [
+        4096, 4096, 2048, 1365, 1024, 819, 683, 585, 512, 455, 410, 372, 341, 315, 293, 273
+    ]
+
+
+def test_ideal_shares():
+    shares = part_model.ideal_shares({0: 4, 1: 3, 2: 2, 3: 1})
+    assert [round(shares[p], 6) for p in range(4)] == [0.4, 0.3, 0.2, 0.1]
+    # A floor above the weighted share is taken whole, the rest goes by weight
+    shares = part_model.ideal_shares({0: 1, 1: 1, 2: 2}, floors={0: 0.4})
+    assert [round(shares[p], 6) for p in range(3)] == [0.4, 0.2, 0.4]
+    shares = part_model.ideal_shares({0: 4, 1: 1}, ceilings={0: 0.5})
+    assert [round(shares[p], 6) for p in range(2)] == [0.5, 0.5]
+
+
+def test_cap_and_floor_rules():
+    acct = part_model.AcctCfg(window_len=1000)
+    cfg = part_model.PartCfg(floor_pct=10, ceil_pct=25)
+    assert part_model.ceiling_clocks(cfg, acct) == 2000
+    assert not part_model.is_capped(1999, cfg, acct)
+    assert part_model.is_capped(2000, cfg, acct)
+    assert part_model.ceiling_clocks(part_model.PartCfg(ceil_pct=100), acct) is None
+    assert part_model.is_urgent(79, 100, True, cfg) and not part_model.is_urgent(80, 100, True, cfg)
+    assert not part_model.is_urgent(0, 100, False, cfg)
+    assert acct.overshoot == 6 * (8 + 16)
+    assert part_model.PartCfg.from_word(cfg.word()) == cfg
+
+
+def test_reserve_pool():
+    occupancy = [0] * 16
+    reserves = [0] * 16
+    occupancy[1:4] = [20, 20, 20]
+    reserves[0] = 8
+    assert part_model.shared_pool(60, occupancy, reserves) == -8
+    assert part_model.ready_allowed(60, occupancy, reserves, 0)
+    assert not part_model.ready_allowed(60, occupancy, reserves, 1)
+    assert not part_model.ready_allowed(60, occupancy, reserves, 0, free_entry=False)
+
+
+def owner_by_row(rank, bg, ba, row, col):
+    return row >> 8
+
+
+def test_charges_follow_requests():
+    tracer = part_model.ChargeTracer(owner_by_row)
+    rows = (0x100, 0x200)  # partitions 1 and 2 in bank (0, 0, 0)
+    tracer.request_accepted(1, False, 1, (0, 0, 0, rows[0], 3))
+    tracer.command(command(2, 0, CMD_ACT, row=rows[0]))
+    tracer.command(command(8, 0, CMD_RD, row=rows[0], col=3 << 4))
+    tracer.request_accepted(9, False, 2, (0, 0, 0, rows[1], 4))
+
+    # A row miss forces the PRE, which goes with the next ACT to the request behind it
+    tracer.command(command(12, 0, CMD_PRE))
+    tracer.command(command(18, 0, CMD_ACT, row=rows[1]))
+    tracer.command(command(24, 0, CMD_RD, row=rows[1], col=4 << 4))
+    assert dict(tracer.usage(0, 30)) == {1: 16, 2: 24}
+
+    # An idle precharge and the maintenance lane are charged to nobody
+    tracer.command(command(40, 0, CMD_PRE))
+    tracer.command(command(60, 0, CMD_PREAB, lane=3))
+    assert dict(tracer.usage(0, 70)) == {1: 16, 2: 24}
+    assert dict(tracer.usage(10, 20)) == {2: 16}
+    assert tracer.act_counts(0, 70) == {1: 1, 2: 1}
+
+
+def test_order_model_shares():
+    parts = [part_model.PartCfg() for _ in range(16)]
+    parts[0].weight, parts[1].weight = 3, 1
+    model = part_model.OrderModel(parts=parts)
+    backlogged = [True, True] + [False] * 14
+    served = [0, 0]
+    for _ in range(4000):
+        first = model.order(backlogged)[0]
+        served[first] += 1
+        model.charge(first, 8)
+        model.step(backlogged)
+    assert served[0] == 3 * served[1]
+
+    # An idle partition is held level with the backlogged ones, so it rejoins without credit
+    assert model.vt[2] == min(model.vt[0], model.vt[1])
+    backlogged[2] = True
+    served = [0, 0, 0]
+    for _ in range(700):
+        first = model.order(backlogged)[0]
+        served[first] += 1
+        model.charge(first, 8)
+        model.step(backlogged)
+    assert abs(served[2] - 140) <= 2, served  # weights 3, 1 and 1
+
+
+def test_order_model_wraps():
+    model = part_model.OrderModel(vt_width=20, clamp_span=1 << 16)
+    backlogged = [True] + [False] * 15
+    for _ in range(200):
+        model.charge(0, 8)  # weight 1 moves 32768 a charge, so the time wraps every 32
+        model.step(backlogged)
+    backlogged[1] = True
+    model.step(backlogged)
+    assert model.vt[1] == model.vt[0]
