@@ -36,6 +36,19 @@ TESTS = {
         "test_throughput_sequential_read",
         "test_throughput_read_write",
     ],
+    "test_partition": [
+        "test_fairness_conflict_on_weight_4",
+        "test_fairness_conflict_on_weight_1",
+        "test_isolation_same_bank_refresh",
+        "test_isolation_all_bank_refresh",
+        "test_floor",
+        "test_ceiling_beside_normal_partition",
+        "test_reconfigure_at_ceiling",
+        "test_reserve_raised_under_full_occupancy",
+        "test_capped_writer_does_not_hold_write_mode",
+        "test_write_miss_precharge_beside_read_hits",
+        "test_floor_reads_beside_write_stream",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.

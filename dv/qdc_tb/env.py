@@ -224,6 +224,8 @@ class TopEnv:
         self.ready_promise_checks = 0
         self.r_beats = []  # (cycle, rresp)
         self.command_cycles = []
+        self.accepted = []  # requests in handshake order, for the partition model
+        self.streams = None  # per-partition request streams of the partition mesh
 
     # START AND RESET
 
@@ -372,6 +374,13 @@ class TopEnv:
             return {RESP_DECERR}
         return {RESP_OKAY}
 
+    def new_request(self, write, addr, rid=0, part=0, data=bytes(LINE_BYTES), **kwargs):
+        """A request for a partition stream, not queued here."""
+        request = Request(write, addr, rid, part, data=bytes(data), **kwargs)
+        if request.resp is None:
+            request.resp = self.expected_resp(request)
+        return request
+
     def read(self, addr, rid=0, part=0, **kwargs):
         request = Request(False, addr, rid, part, **kwargs)
         if request.resp is None:
@@ -426,6 +435,9 @@ class TopEnv:
             await RisingEdge(dut.clk)
             if self.in_reset:
                 continue
+            if self.streams is not None:
+                self._mesh_streams()
+                continue
             if self.pending_ar and self.ar.count() == 0:
                 ready = value_of(dut.rd_part_ready)
                 for request in self.pending_ar:
@@ -440,6 +452,38 @@ class TopEnv:
                         self.pending_aw.remove(request)
                         self._present_write(request)
                         break
+
+    # PARTITION MESH
+
+    def use_streams(self, streams):
+        """Replaces the single request queue by one stream per partition (part -> PartitionStream)."""
+        self.streams = streams
+        self.stream_turn = {False: 0, True: 0}
+
+    def _mesh_streams(self):
+        """Round robin over the partitions whose ready bit is set and whose next request is on that channel."""
+        for write, source, ready_signal in ((False, self.ar, self.dut.rd_part_ready),
+                                            (True, self.aw, self.dut.wr_part_ready)):
+            if source.count():
+                continue
+            ready = value_of(ready_signal)
+            turn = self.stream_turn[write]
+            for offset in range(NUM_PART):
+                part = (turn + offset) % NUM_PART
+                stream = self.streams.get(part)
+                if stream is None or not (ready >> part) & 1:
+                    continue
+                request = stream.head(self.cycle)
+                if request is None or request.write != write:
+                    continue
+                stream.take()
+                request.present_cycle = self.cycle
+                if write:
+                    self._present_write(request)
+                else:
+                    self._present_read(request)
+                self.stream_turn[write] = (part + 1) % NUM_PART
+                break
 
     def _present_read(self, request):
         self.presented_ar.append(request)
@@ -578,6 +622,7 @@ class TopEnv:
             request = self.presented_aw.popleft()
             request.beats_left = request.length + 1
             request.accept_cycle = cycle
+            self.accepted.append(request)
             self.open_writes.append(request)
         if wvalid and wready:
             if not self.open_writes:
@@ -596,6 +641,8 @@ class TopEnv:
         # READ REQUESTS
         if arvalid and arready:
             request = self.presented_ar.popleft()
+            request.accept_cycle = cycle
+            self.accepted.append(request)
             request.record = tlm.read_issued(cycle, request.rid, request.addr >> 6, request.length + 1, request.resp)
             request.record.request = request
 
@@ -638,6 +685,30 @@ class TopEnv:
             sink.set_pause_generator(pattern(percent) if percent < 100 else None)
             if percent >= 100:
                 sink.pause = False
+
+
+class PartitionStream:
+    """Requests of one partition for the partition mesh, made on demand by make(cycle).
+
+    make returns a Request or None when the partition has nothing to send in that cycle. The stream keeps one
+    request at its head until the mesh presents it.
+    """
+
+    def __init__(self, make):
+        self.make = make
+        self.pending = None
+        self.sent = []
+
+    def head(self, cycle):
+        if self.pending is None:
+            self.pending = self.make(cycle)
+        return self.pending
+
+    def take(self):
+        request = self.pending
+        self.pending = None
+        self.sent.append(request)
+        return request
 
 
 async def settle():

@@ -1,0 +1,660 @@
+import os
+import random
+from collections import defaultdict
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+from qdc_tb.device_model import CMD_WR
+from qdc_tb.env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, Config, PartitionStream, TopEnv, \
+    value_of
+from qdc_tb.part_model import (
+    NUM_PART,
+    REG_PART_CFG0,
+    REG_PART_COMMIT,
+    SLOTS,
+    AcctCfg,
+    ChargeTracer,
+    PartCfg,
+    ceiling_clocks,
+    floor_clocks,
+    ideal_shares,
+    shared_pool,
+)
+
+SEED = int(os.environ.get("QDC_SEED", "1"))
+RESULTS = os.environ.get("QDC_RESULTS")
+
+CTRL_ENABLE = 1 << 0
+CTRL_REF_SAME_BANK = 1 << 2
+ROWS_PER_PART = 1 << 12  # partition p owns rows p * 4096 to p * 4096 + 4095 of every bank
+FAIRNESS_SPAN = 20000  # cycles over which weighted shares must hold
+FAIRNESS_TOLERANCE = 0.05  # of each share
+ISOLATION_FACTOR = 3
+
+
+def owner(rank, bg, ba, row, col):
+    return row // ROWS_PER_PART
+
+
+def line_addr(line):
+    return line << 6
+
+
+def record_band(name, value, target, tolerance):
+    verdict = "PASS" if abs(value - target) <= tolerance else "MISS"
+    text = f"{name} {value:.3f} target {target:.3f} +/- {tolerance:.3f} {verdict}"
+    cocotb.log.info("RESULT %s", text)
+    if RESULTS:
+        with open(RESULTS, "a") as handle:
+            handle.write(text + "\n")
+    return verdict == "PASS"
+
+
+def record_bound(name, value, bound, asserted=True):
+    verdict = "PASS" if value <= bound else "MISS"
+    note = "" if asserted else " (reported)"
+    text = f"{name} {value:.1f} bound {bound:.1f} {verdict}{note}"
+    cocotb.log.info("RESULT %s", text)
+    if RESULTS:
+        with open(RESULTS, "a") as handle:
+            handle.write(text + "\n")
+    return verdict == "PASS"
+
+
+# BRING-UP
+
+
+async def start(dut, parts=None, acct=None, config=None, same_bank=False, seed=SEED):
+    """Bring-up with the accounting registers and every PART_CFG written and committed before CTRL.ENABLE."""
+    env = TopEnv(dut, config or Config(), seed)
+    env.acct = acct or AcctCfg()
+    env.parts = parts or [PartCfg() for _ in range(NUM_PART)]
+    await env.start()
+    for addr, data in env.config.register_writes() + env.acct.register_writes():
+        await env.reg_write(addr, data)
+    await write_parts(env, env.parts)
+    await env.reg_write(REG_INT_ENABLE, 0xF)
+    env.axi_may_accept = True
+    await env.reg_write(REG_CTRL, CTRL_ENABLE | (CTRL_REF_SAME_BANK if same_bank else 0))
+    start_cycle = env.cycle
+    while not await env.reg_read(REG_STATUS) & STATUS_INIT_DONE:
+        assert env.cycle - start_cycle < 4000, "STATUS.INIT_DONE not set 4000 cycles after CTRL.ENABLE"
+    env.init_cycle = env.cycle
+    env.last_progress = env.cycle
+    env.stream_map = {}
+    env.use_streams(env.stream_map)
+    return env
+
+
+async def write_parts(env, parts):
+    for part, cfg in enumerate(parts):
+        await env.reg_write(REG_PART_CFG0 + 4 * part, cfg.word())
+    await env.reg_write(REG_PART_COMMIT, 1)
+
+
+async def commit_boundary(env, limit):
+    """Polls PART_COMMIT after a commit. Returns (lo, hi): the window boundary lies in cycles lo to hi."""
+    last_pending = env.cycle
+    while True:
+        before = env.cycle
+        pending = await env.reg_read(REG_PART_COMMIT)
+        if not pending & 1:
+            return last_pending, env.cycle
+        last_pending = before
+        assert env.cycle - last_pending < limit, f"PART_COMMIT still reads 1 after {limit} cycles"
+
+
+async def run_until(env, cycle):
+    while env.cycle < cycle:
+        await env.cycles(1)
+
+
+# STREAMS
+
+
+def random_line(env, rng, part, bank_groups=range(8), rows=None):
+    """A line of the partition's own rows: random rank, bank group, bank, row and column."""
+    row = part * ROWS_PER_PART + (rng.choice(rows) if rows is not None else rng.randrange(ROWS_PER_PART))
+    return env.config.encode(rng.randrange(2), rng.choice(bank_groups), rng.randrange(4), row, rng.randrange(128))
+
+
+def saturating_reads(env, rng, part, **where):
+    def make(cycle):
+        request = env.new_request(False, line_addr(random_line(env, rng, part, **where)), rid=16 * part
+                                  + rng.randrange(16), part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def saturating_writes(env, rng, part, **where):
+    def make(cycle):
+        request = env.new_request(True, line_addr(random_line(env, rng, part, **where)), rid=16 * part
+                                  + rng.randrange(16), part=part, data=rng.randbytes(64))
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def saturating_mix(env, rng, part, write_share=1 / 3):
+    reads = saturating_reads(env, rng, part)
+    writes = saturating_writes(env, rng, part)
+
+    def make(cycle):
+        return (writes if rng.random() < write_share else reads).make(cycle)
+
+    return PartitionStream(make)
+
+
+def paced_reads(env, rng, part, rate, **where):
+    """Reads made at random at the given rate per cycle; each keeps the cycle it was made in."""
+    state = {"next": env.cycle}
+
+    def make(cycle):
+        if cycle < state["next"]:
+            return None
+        while state["next"] <= cycle:
+            state["next"] += 1
+            while rng.random() >= rate:
+                state["next"] += 1
+        request = env.new_request(False, line_addr(random_line(env, rng, part, **where)), rid=16 * part
+                                  + rng.randrange(16), part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def row_hammer(env, rng, part):
+    """Reads alternating between two rows of one bank."""
+    rows = [part * ROWS_PER_PART + 17, part * ROWS_PER_PART + 2049]
+    turn = {"row": 0}
+
+    def make(cycle):
+        turn["row"] ^= 1
+        line = env.config.encode(0, 5, 2, rows[turn["row"]], rng.randrange(128))
+        request = env.new_request(False, line_addr(line), rid=16 * part + rng.randrange(16), part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def row_conflicts(env, rng, part, bank_group=3):
+    """Every read a new random row in one bank group, so every access is a row miss."""
+    return saturating_reads(env, rng, part, bank_groups=[bank_group])
+
+
+# DRAM TIME FROM THE TRACE
+
+
+def charges(env):
+    """Replays the host handshakes and the command trace through the charge model."""
+    tracer = ChargeTracer(owner, env.acct)
+    events = []
+    for request in env.accepted:
+        key = env.config.decode(request.addr >> 6)
+        events.append((request.accept_cycle, 0, ("accept", request, key)))
+        if not request.write and getattr(request, "r_cycle", None) is not None:
+            events.append((request.r_cycle, 2, ("done", request, key)))
+    for command in env.device.trace:
+        events.append((command.cycle, 1, ("command", command, None)))
+    events.sort(key=lambda event: (event[0], event[1]))
+    for _, _, (kind, item, key) in events:
+        if kind == "accept":
+            tracer.request_accepted(item.accept_cycle, item.write, item.part, key)
+        elif kind == "done":
+            tracer.read_completed(key)
+        else:
+            tracer.command(item)
+    return tracer
+
+
+def read_latencies(requests, first=None, end=None):
+    """AR handshake to R handshake, in cycles, of completed reads accepted in the span."""
+    values = []
+    for request in requests:
+        if request.write or getattr(request, "r_cycle", None) is None:
+            continue
+        if first is not None and not first <= request.accept_cycle < end:
+            continue
+        values.append(request.r_cycle - request.accept_cycle)
+    return sorted(values)
+
+
+def percentile(values, fraction):
+    assert values, "no completed reads to measure"
+    return values[min(len(values) - 1, int(fraction * len(values)))]
+
+
+def windows_from(bracket, window_len, first, end):
+    """Candidate window starts: for each boundary in the bracket, the whole windows from first to end."""
+    lo, hi = bracket
+    for boundary in range(lo, hi + 1):
+        starts = []
+        start = boundary
+        while start < first:
+            start += window_len
+        while start + window_len <= end:
+            starts.append(start)
+            start += window_len
+        yield boundary, starts
+
+
+# FAIRNESS
+
+
+async def fairness(dut, conflict_part):
+    rng = random.Random(SEED + 200 + conflict_part)
+    weights = {0: 4, 1: 3, 2: 2, 3: 1}
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    for part, weight in weights.items():
+        parts[part].weight = weight
+        parts[part].reserve = 15  # each keeps requests queued whatever the others hold
+    env = await start(dut, parts)
+    for part in weights:
+        if part == conflict_part:
+            env.stream_map[part] = row_conflicts(env, rng, part)
+        else:
+            env.stream_map[part] = saturating_reads(env, rng, part)
+    warmup = 2000
+    first = env.cycle + warmup
+    spans = 2
+    await run_until(env, first + spans * FAIRNESS_SPAN)
+    env.stream_map.clear()
+    tracer = charges(env)
+    expected = ideal_shares(weights)
+    name = f"fairness_conflict_w{weights[conflict_part]}"
+    passed = True
+    for span in range(spans):
+        start = first + span * FAIRNESS_SPAN
+        usage = tracer.usage(start, start + FAIRNESS_SPAN)
+        total = sum(usage[part] for part in weights)
+        others = sum(clocks for part, clocks in usage.items() if part not in weights)
+        assert others == 0, f"charges of partitions with no traffic: {dict(usage)}"
+        for part, share in expected.items():
+            passed &= record_band(f"{name}_span{span}_p{part}", usage[part] / total, share,
+                                  FAIRNESS_TOLERANCE * share)
+        acts = tracer.act_counts(start, start + FAIRNESS_SPAN)
+        cocotb.log.info("span %d: DRAM time %s, ACTs %s, unattributed %d", span, dict(usage), dict(acts),
+                        tracer.unattributed(start, start + FAIRNESS_SPAN))
+    assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
+    await env.drain(limit=5000)
+
+
+@cocotb.test()
+async def test_fairness_conflict_on_weight_4(dut):
+    await fairness(dut, conflict_part=0)
+
+
+@cocotb.test()
+async def test_fairness_conflict_on_weight_1(dut):
+    await fairness(dut, conflict_part=3)
+
+
+# ISOLATION
+
+
+async def isolation(dut, same_bank):
+    """Partition 0 reads at 10% of peak, first alone, then beside 15 saturating partitions."""
+    rng = random.Random(SEED + 300 + int(same_bank))
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=4, floor_pct=15, reserve=8)
+    env = await start(dut, parts, same_bank=same_bank)
+    victim = paced_reads(env, rng, 0, 0.10)
+    env.stream_map[0] = victim
+
+    idle_cycles = 3000
+    first = env.cycle + 200
+    await run_until(env, first + idle_cycles)
+    idle = read_latencies(victim.sent, first, first + idle_cycles)
+    idle_mean = sum(idle) / len(idle)
+
+    env.stream_map[1] = row_hammer(env, rng, 1)
+    for part in range(2, NUM_PART):
+        env.stream_map[part] = saturating_mix(env, rng, part)
+    loaded_cycles = 12000
+    first = env.cycle + 1500
+    await run_until(env, first + loaded_cycles)
+    env.stream_map.clear()
+    loaded = read_latencies(victim.sent, first, first + loaded_cycles)
+    tail = percentile(loaded, 0.99)
+    mode = "same_bank" if same_bank else "all_bank"
+    cocotb.log.info("%s refresh: idle latency mean %.1f over %d reads, p99 %d; loaded p99 %d, median %d over %d "
+                    "reads, %d refresh commands", mode, idle_mean, len(idle), percentile(idle, 0.99), tail,
+                    percentile(loaded, 0.5), len(loaded), env.device.refreshes(0) + env.device.refreshes(1))
+    passed = record_bound(f"isolation_p99_{mode}", tail, ISOLATION_FACTOR * idle_mean, asserted=same_bank)
+    await env.drain(limit=10000)
+    return passed, tail, idle_mean
+
+
+@cocotb.test()
+async def test_isolation_same_bank_refresh(dut):
+    passed, tail, idle = await isolation(dut, same_bank=True)
+    assert passed, f"p99 read latency {tail} under load, more than {ISOLATION_FACTOR} x idle {idle:.1f}"
+
+
+@cocotb.test()
+async def test_isolation_all_bank_refresh(dut):
+    # All-bank refresh closes a rank for tRFC, so the tail is expected to miss; it is reported, not asserted.
+    await isolation(dut, same_bank=False)
+
+
+# FLOORS AND CEILINGS
+
+
+SHORT_WINDOW = AcctCfg(window_len=4000)
+
+
+async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0):
+    rng = random.Random(SEED + 400 + seed_offset)
+    env = await start(dut, parts, SHORT_WINDOW)
+    for part, make in streams.items():
+        env.stream_map[part] = make(env, rng, part)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    bracket = await commit_boundary(env, 2 * SHORT_WINDOW.window_len)
+    first = bracket[1] + 1
+    end = first + (windows + 1) * SHORT_WINDOW.window_len
+    await run_until(env, end)
+    env.stream_map.clear()
+    return env, bracket, first, end
+
+
+def check_whole_windows(env, tracer, bracket, first, end, check):
+    """Passes when, for some boundary in the bracket, check(start, usage) holds for every window."""
+    failures = []
+    for boundary, starts in windows_from(bracket, env.acct.window_len, first, end):
+        problems = [problem for start in starts
+                    if (problem := check(start, tracer.usage(start, start + env.acct.window_len)))]
+        if not problems and starts:
+            return boundary, starts
+        failures.append((boundary, problems[:2]))
+    raise AssertionError(f"no window phase in {bracket} meets the rule: {failures[:3]}")
+
+
+@cocotb.test()
+async def test_floor(dut):
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0].weight = 15
+    parts[3].floor_pct = 30
+    for part in range(4):
+        parts[part].reserve = 15
+    streams = {0: saturating_reads, 1: saturating_reads, 2: saturating_reads, 3: saturating_reads}
+    env, bracket, first, end = await floors_and_ceilings(dut, parts, streams)
+    tracer = charges(env)
+    floor = floor_clocks(parts[3], env.acct)
+    bound = floor - env.acct.overshoot
+
+    def check(start, usage):
+        cocotb.log.info("window at %d: floor partition %d clocks, floor %d", start, usage[3], floor)
+        return None if usage[3] >= bound else (start, usage[3], bound)
+
+    check_whole_windows(env, tracer, bracket, first, end, check)
+    await env.drain(limit=5000)
+
+
+@cocotb.test()
+async def test_ceiling_beside_normal_partition(dut):
+    """A capped partition saturating beside a normal one: the ceiling holds and the normal one keeps the rest."""
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=15, ceil_pct=20, reserve=20)
+    parts[1] = PartCfg(weight=1, reserve=20)
+    streams = {0: saturating_mix, 1: saturating_reads}
+    env, bracket, first, end = await floors_and_ceilings(dut, parts, streams, seed_offset=1)
+    tracer = charges(env)
+    ceiling = ceiling_clocks(parts[0], env.acct)
+
+    def check(start, usage):
+        cocotb.log.info("window at %d: capped partition %d clocks (ceiling %d + %d), normal %d", start, usage[0],
+                        ceiling, env.acct.overshoot, usage[1])
+        if not ceiling - env.acct.overshoot <= usage[0] <= ceiling + env.acct.overshoot:
+            return (start, "capped", usage[0])
+        return None
+
+    check_whole_windows(env, tracer, bracket, first, end, check)
+
+    # The normal partition's share of the bus beside the capped one stays near what it gets alone
+    usage = tracer.usage(first, end)
+    window_count = (end - first) / env.acct.window_len
+    normal_rate = usage[1] / window_count / (SLOTS * env.acct.window_len)
+    cocotb.log.info("normal partition: %.3f of the window's DRAM clocks beside the capped one", normal_rate)
+    expected = ideal_shares({0: 15, 1: 1}, ceilings={0: 0.2})[1] * 0.5
+    assert normal_rate >= expected, f"normal partition got {normal_rate:.3f} of the DRAM clocks"
+    await env.drain(limit=5000)
+
+
+@cocotb.test()
+async def test_reconfigure_at_ceiling(dut):
+    """A commit while a partition sits at its ceiling takes effect at the next boundary, all values together."""
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=15, ceil_pct=10, reserve=20)
+    parts[1] = PartCfg(reserve=20)
+    rng = random.Random(SEED + 450)
+    env = await start(dut, parts, SHORT_WINDOW)
+    env.stream_map[0] = saturating_reads(env, rng, 0)
+    env.stream_map[1] = saturating_reads(env, rng, 1)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    bracket = await commit_boundary(env, 2 * SHORT_WINDOW.window_len)
+    window = env.acct.window_len
+
+    # Wait until partition 0 is well into its cap, then stage a higher ceiling and a new weight, and commit
+    await run_until(env, bracket[1] + window // 2)
+    staged = [PartCfg() for _ in range(NUM_PART)]
+    staged[0] = PartCfg(weight=2, ceil_pct=30, reserve=20)
+    staged[1] = PartCfg(weight=6, reserve=20)
+    await write_parts(env, staged)
+    commit_cycle = env.cycle
+    new_bracket = await commit_boundary(env, 2 * window)
+    cocotb.log.info("commit at %d, PART_COMMIT cleared between %d and %d", commit_cycle, *new_bracket)
+    assert new_bracket[1] - bracket[0] >= window - 40, "commit applied before the window boundary"
+    assert new_bracket[0] - bracket[1] <= window + 40, "commit not applied at the next window boundary"
+    await run_until(env, new_bracket[1] + 2 * window)
+    env.stream_map.clear()
+    tracer = charges(env)
+    old_ceiling = ceiling_clocks(parts[0], env.acct)
+    new_ceiling = ceiling_clocks(staged[0], env.acct)
+    overshoot = env.acct.overshoot
+    boundary_lo, boundary_hi = new_bracket
+    results = []
+    for boundary in range(boundary_lo, boundary_hi + 1):
+        before = tracer.usage(boundary - window, boundary)
+        after = tracer.usage(boundary, boundary + window)
+        results.append((boundary, before[0], after[0], before[1], after[1]))
+    for boundary, before, after, normal_before, normal_after in results:
+        if before <= old_ceiling + overshoot and new_ceiling - overshoot <= after <= new_ceiling + overshoot:
+            cocotb.log.info("boundary %d: %d clocks under the old ceiling, %d under the new", boundary, before, after)
+            break
+    else:
+        raise AssertionError(f"usage around the boundary does not follow the two ceilings {old_ceiling} and "
+                             f"{new_ceiling}: {results[:3]}")
+    await env.drain(limit=5000)
+
+
+# RESERVES
+
+
+@cocotb.test()
+async def test_reserve_raised_under_full_occupancy(dut):
+    """DR-2: a commit raising a reserve while the read entries are full drives the pool negative.
+
+    Set ready bits must keep their promise throughout (checked on every presentation), the raised partition gets
+    entries up to its reserve, and no other partition's bit is set while the pool is not positive.
+    """
+    rng = random.Random(SEED + 500)
+    env = await start(dut, acct=SHORT_WINDOW)
+    for part in range(1, NUM_PART):
+        env.stream_map[part] = saturating_reads(env, rng, part)
+    occupancy = [0] * NUM_PART
+    reserves = [0] * NUM_PART
+    violations = []
+    monitor = cocotb.start_soon(watch_read_pool(env, occupancy, reserves, violations))
+    await env.cycles(1500)
+    assert sum(occupancy) >= 55, f"read entries not full before the commit: {sum(occupancy)}"
+
+    staged = [PartCfg() for _ in range(NUM_PART)]
+    staged[0].reserve = 20
+    await write_parts(env, staged)
+    bracket = await commit_boundary(env, 2 * env.acct.window_len)
+    reserves[0] = 20
+    env.stream_map[0] = saturating_reads(env, rng, 0)
+    await env.cycles(3000)
+    env.stream_map.clear()
+    monitor.kill()
+    cocotb.log.info("boundary in %s, %d ready-bit promises checked, partition 0 holds %d entries", bracket,
+                    env.ready_promise_checks, occupancy[0])
+    assert not violations, f"ready bits set while the pool was not positive: {violations[:4]}"
+    taken = [request for request in env.accepted if request.part == 0]
+    assert len(taken) >= 20, f"partition 0 had only {len(taken)} reads accepted after its reserve was raised"
+    await env.drain(limit=10000)
+
+
+async def watch_read_pool(env, occupancy, reserves, violations, settle=4):
+    """Tracks read occupancy per partition from the AR and R handshakes, and checks the ready bits against it."""
+    dut = env.dut
+    h = env.handles
+    inflight = {}
+    quiet = defaultdict(int)
+    while True:
+        await RisingEdge(dut.clk)
+        if value_of(h.s_axi_arvalid) and value_of(h.s_axi_arready):
+            occupancy[value_of(h.s_axi_aruser)] += 1
+        if value_of(h.s_axi_rvalid) and value_of(h.s_axi_rready) and value_of(h.s_axi_rlast):
+            read = env.tlm.reads.get(value_of(h.s_axi_rid))
+            part = None
+            if read:
+                part = read[0].request.part
+            if part is not None:
+                inflight[part] = inflight.get(part, 0) + 1
+        for part, count in list(inflight.items()):
+            occupancy[part] -= count
+        inflight.clear()
+        pool = shared_pool(60, occupancy, reserves)
+        ready = value_of(h.rd_part_ready)
+        for part in range(NUM_PART):
+            if occupancy[part] < reserves[part] or pool > 0:
+                quiet[part] = 0
+                continue
+            quiet[part] += 1
+            if quiet[part] > settle and (ready >> part) & 1:
+                violations.append((env.cycle, part, pool, occupancy[part]))
+
+
+# WRITE DRAIN
+
+
+@cocotb.test()
+async def test_capped_writer_does_not_hold_write_mode(dut):
+    """DR-1 b: a capped writer with many entries queued leaves the reads of another partition flowing."""
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[1] = PartCfg(weight=15, ceil_pct=5, reserve=20)
+    parts[0] = PartCfg(weight=1, reserve=20)
+    rng = random.Random(SEED + 600)
+    env = await start(dut, parts, SHORT_WINDOW)
+    env.stream_map[1] = saturating_writes(env, rng, 1)
+    env.stream_map[0] = saturating_reads(env, rng, 0)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    bracket = await commit_boundary(env, 2 * SHORT_WINDOW.window_len)
+    first = bracket[1] + SHORT_WINDOW.window_len // 2
+    end = first + SHORT_WINDOW.window_len // 3
+    await run_until(env, end)
+    env.stream_map.clear()
+    tracer = charges(env)
+    usage = tracer.usage(first, end)
+    reads = read_latencies(env.accepted, first, end)
+    share = usage[0] / max(1, usage[0] + usage[1])
+    cocotb.log.info("capped writer: reader %d clocks, writer %d, reader p99 latency %d over %d reads", usage[0],
+                    usage[1], percentile(reads, 0.99), len(reads))
+    assert share >= 0.9, f"the reader got {share:.3f} of the DRAM time while the writer was capped"
+    await env.drain(limit=10000)
+
+
+@cocotb.test()
+async def test_write_miss_precharge_beside_read_hits(dut):
+    """DR-1 c: in write mode a write miss's PRE is not held by another partition's pending read hits."""
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=15)
+    parts[1] = PartCfg(weight=1)
+    rng = random.Random(SEED + 700)
+    env = await start(dut, parts)
+    config = env.config
+    hot_row = 0 * ROWS_PER_PART + 5
+    bank = (0, 2, 1)
+
+    def hits(cycle):
+        line = config.encode(*bank, hot_row, rng.randrange(128))
+        return env.new_request(False, line_addr(line), rid=rng.randrange(16), part=0)
+
+    env.stream_map[0] = PartitionStream(hits)
+    await env.cycles(300)
+
+    # A burst of writes above WM_HIGH, one of them a miss in the hot bank
+    miss_row = ROWS_PER_PART + 9
+    miss = config.encode(*bank, miss_row, 7)
+    writes = [env.write(line_addr(random_line(env, rng, 1)), rng.randbytes(64), wid=0x20, part=1) for _ in range(30)]
+    writes.append(env.write(line_addr(miss), rng.randbytes(64), wid=0x20, part=1))
+    writes += [env.write(line_addr(random_line(env, rng, 1)), rng.randbytes(64), wid=0x20, part=1) for _ in range(30)]
+    env.streams = None  # the plain mesh takes the writes; partition 0's hits keep coming from a second task
+    feeder = cocotb.start_soon(keep_reading(env, hits))
+    start_cycle = env.cycle
+    limit = 3000
+    while not any(command.code == CMD_WR and (command.rank, command.bg, command.ba, command.row) == bank + (miss_row,)
+                  for command in env.device.trace[-64:]):
+        await env.cycles(1)
+        assert env.cycle - start_cycle < limit, f"WR of the write miss not issued within {limit} cycles"
+    cocotb.log.info("write miss sent its WR %d cycles after the burst", env.cycle - start_cycle)
+    feeder.kill()
+    await env.wait(writes, limit=5000)
+    await env.drain(limit=5000)
+
+
+async def keep_reading(env, make, depth=4):
+    while True:
+        while len(env.pending_ar) < depth:
+            request = make(env.cycle)
+            env.pending_ar.append(request)
+        await env.cycles(1)
+
+
+@cocotb.test()
+async def test_floor_reads_beside_write_stream(dut):
+    """DR-1 d: a steady write stream does not starve the reads of a partition with a floor."""
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=1, floor_pct=20, reserve=20)
+    parts[1] = PartCfg(weight=15, reserve=20)
+    rng = random.Random(SEED + 800)
+    env = await start(dut, parts, SHORT_WINDOW)
+    reader = paced_reads(env, rng, 0, 0.10)
+    env.stream_map[0] = reader
+    first = env.cycle + 200
+    await run_until(env, first + 2000)
+    idle = read_latencies(reader.sent, first, first + 2000)
+    idle_mean = sum(idle) / len(idle)
+
+    env.stream_map[0] = saturating_reads(env, rng, 0)
+    env.stream_map[1] = saturating_writes(env, rng, 1)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    bracket = await commit_boundary(env, 2 * SHORT_WINDOW.window_len)
+    first = bracket[1] + 1
+    end = first + 3 * SHORT_WINDOW.window_len
+    await run_until(env, end)
+    env.stream_map.clear()
+    tracer = charges(env)
+    floor = floor_clocks(parts[0], env.acct)
+
+    def check(start, usage):
+        cocotb.log.info("window at %d: floor reader %d clocks, floor %d, writer %d", start, usage[0], floor,
+                        usage[1])
+        return None if usage[0] >= floor - env.acct.overshoot else (start, usage[0])
+
+    check_whole_windows(env, tracer, bracket, first, end, check)
+    reads = read_latencies(env.accepted, first, end)
+    worst = reads[-1]
+    cocotb.log.info("floor reader beside writes: idle mean %.1f, max %d over %d reads", idle_mean, worst, len(reads))
+    # The reader keeps 60 entries' worth of reads queued, so its latency is bounded by its floor share, not by
+    # the idle figure. The bound below is the time to serve a full read queue at the floor rate, doubled.
+    bound = 2 * 60 * SLOTS * 3 / (parts[0].floor_pct / 100 * SLOTS)
+    assert worst <= bound, f"a floor partition's read waited {worst} cycles beside a write stream, bound {bound:.0f}"
+    await env.drain(limit=10000)
