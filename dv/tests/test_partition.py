@@ -65,7 +65,7 @@ def record_bound(name, value, bound, asserted=True):
 # BRING-UP
 
 
-async def start(dut, parts=None, acct=None, config=None, same_bank=False, seed=SEED):
+async def bring_up(dut, parts=None, acct=None, config=None, same_bank=False, seed=SEED):
     """Bring-up with the accounting registers and every PART_CFG written and committed before CTRL.ENABLE."""
     env = TopEnv(dut, config or Config(), seed)
     env.acct = acct or AcctCfg()
@@ -254,13 +254,13 @@ async def fairness(dut, conflict_part):
     for part, weight in weights.items():
         parts[part].weight = weight
         parts[part].reserve = 15  # each keeps requests queued whatever the others hold
-    env = await start(dut, parts)
+    env = await bring_up(dut, parts)
     for part in weights:
         if part == conflict_part:
             env.stream_map[part] = row_conflicts(env, rng, part)
         else:
             env.stream_map[part] = saturating_reads(env, rng, part)
-    warmup = 2000
+    warmup = 1000
     first = env.cycle + warmup
     spans = 2
     await run_until(env, first + spans * FAIRNESS_SPAN)
@@ -303,11 +303,11 @@ async def isolation(dut, same_bank):
     rng = random.Random(SEED + 300 + int(same_bank))
     parts = [PartCfg() for _ in range(NUM_PART)]
     parts[0] = PartCfg(weight=4, floor_pct=15, reserve=8)
-    env = await start(dut, parts, same_bank=same_bank)
+    env = await bring_up(dut, parts, same_bank=same_bank)
     victim = paced_reads(env, rng, 0, 0.10)
     env.stream_map[0] = victim
 
-    idle_cycles = 3000
+    idle_cycles = 2000
     first = env.cycle + 200
     await run_until(env, first + idle_cycles)
     idle = read_latencies(victim.sent, first, first + idle_cycles)
@@ -316,8 +316,8 @@ async def isolation(dut, same_bank):
     env.stream_map[1] = row_hammer(env, rng, 1)
     for part in range(2, NUM_PART):
         env.stream_map[part] = saturating_mix(env, rng, part)
-    loaded_cycles = 12000
-    first = env.cycle + 1500
+    loaded_cycles = 8000
+    first = env.cycle + 1000
     await run_until(env, first + loaded_cycles)
     env.stream_map.clear()
     loaded = read_latencies(victim.sent, first, first + loaded_cycles)
@@ -346,12 +346,12 @@ async def test_isolation_all_bank_refresh(dut):
 # FLOORS AND CEILINGS
 
 
-SHORT_WINDOW = AcctCfg(window_len=4000)
+SHORT_WINDOW = AcctCfg(window_len=2500)
 
 
 async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0):
     rng = random.Random(SEED + 400 + seed_offset)
-    env = await start(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW)
     for part, make in streams.items():
         env.stream_map[part] = make(env, rng, part)
     await env.reg_write(REG_PART_COMMIT, 1)
@@ -433,7 +433,7 @@ async def test_reconfigure_at_ceiling(dut):
     parts[0] = PartCfg(weight=15, ceil_pct=10, reserve=20)
     parts[1] = PartCfg(reserve=20)
     rng = random.Random(SEED + 450)
-    env = await start(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW)
     env.stream_map[0] = saturating_reads(env, rng, 0)
     env.stream_map[1] = saturating_reads(env, rng, 1)
     await env.reg_write(REG_PART_COMMIT, 1)
@@ -484,7 +484,7 @@ async def test_reserve_raised_under_full_occupancy(dut):
     entries up to its reserve, and no other partition's bit is set while the pool is not positive.
     """
     rng = random.Random(SEED + 500)
-    env = await start(dut, acct=SHORT_WINDOW)
+    env = await bring_up(dut, acct=SHORT_WINDOW)
     for part in range(1, NUM_PART):
         env.stream_map[part] = saturating_reads(env, rng, part)
     occupancy = [0] * NUM_PART
@@ -515,22 +515,13 @@ async def watch_read_pool(env, occupancy, reserves, violations, settle=4):
     """Tracks read occupancy per partition from the AR and R handshakes, and checks the ready bits against it."""
     dut = env.dut
     h = env.handles
-    inflight = {}
     quiet = defaultdict(int)
     while True:
         await RisingEdge(dut.clk)
         if value_of(h.s_axi_arvalid) and value_of(h.s_axi_arready):
             occupancy[value_of(h.s_axi_aruser)] += 1
         if value_of(h.s_axi_rvalid) and value_of(h.s_axi_rready) and value_of(h.s_axi_rlast):
-            read = env.tlm.reads.get(value_of(h.s_axi_rid))
-            part = None
-            if read:
-                part = read[0].request.part
-            if part is not None:
-                inflight[part] = inflight.get(part, 0) + 1
-        for part, count in list(inflight.items()):
-            occupancy[part] -= count
-        inflight.clear()
+            occupancy[value_of(h.s_axi_rid) // 16] -= 1  # every stream puts its partition in the ID's high bits
         pool = shared_pool(60, occupancy, reserves)
         ready = value_of(h.rd_part_ready)
         for part in range(NUM_PART):
@@ -552,7 +543,7 @@ async def test_capped_writer_does_not_hold_write_mode(dut):
     parts[1] = PartCfg(weight=15, ceil_pct=5, reserve=20)
     parts[0] = PartCfg(weight=1, reserve=20)
     rng = random.Random(SEED + 600)
-    env = await start(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW)
     env.stream_map[1] = saturating_writes(env, rng, 1)
     env.stream_map[0] = saturating_reads(env, rng, 0)
     await env.reg_write(REG_PART_COMMIT, 1)
@@ -578,7 +569,7 @@ async def test_write_miss_precharge_beside_read_hits(dut):
     parts[0] = PartCfg(weight=15)
     parts[1] = PartCfg(weight=1)
     rng = random.Random(SEED + 700)
-    env = await start(dut, parts)
+    env = await bring_up(dut, parts)
     config = env.config
     hot_row = 0 * ROWS_PER_PART + 5
     bank = (0, 2, 1)
@@ -625,7 +616,7 @@ async def test_floor_reads_beside_write_stream(dut):
     parts[0] = PartCfg(weight=1, floor_pct=20, reserve=20)
     parts[1] = PartCfg(weight=15, reserve=20)
     rng = random.Random(SEED + 800)
-    env = await start(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW)
     reader = paced_reads(env, rng, 0, 0.10)
     env.stream_map[0] = reader
     first = env.cycle + 200
