@@ -265,6 +265,7 @@ async def fairness(dut, conflict_part):
     spans = 2
     await run_until(env, first + spans * FAIRNESS_SPAN)
     env.stream_map.clear()
+    await env.drain(limit=10000)
     tracer = charges(env)
     expected = ideal_shares(weights)
     name = f"fairness_conflict_w{weights[conflict_part]}"
@@ -282,7 +283,6 @@ async def fairness(dut, conflict_part):
         cocotb.log.info("span %d: DRAM time %s, ACTs %s, unattributed %d", span, dict(usage), dict(acts),
                         tracer.unattributed(start, start + FAIRNESS_SPAN))
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
-    await env.drain(limit=5000)
 
 
 @cocotb.test()
@@ -360,16 +360,20 @@ async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0):
     end = first + (windows + 1) * SHORT_WINDOW.window_len
     await run_until(env, end)
     env.stream_map.clear()
+    await env.drain(limit=10000)
     return env, bracket, first, end
 
 
-def check_whole_windows(env, tracer, bracket, first, end, check):
+def check_whole_windows(env, tracer, bracket, first, end, check, parts=(0, 1)):
     """Passes when, for some boundary in the bracket, check(start, usage) holds for every window."""
     failures = []
     for boundary, starts in windows_from(bracket, env.acct.window_len, first, end):
         problems = [problem for start in starts
                     if (problem := check(start, tracer.usage(start, start + env.acct.window_len)))]
         if not problems and starts:
+            for start in starts:
+                usage = tracer.usage(start, start + env.acct.window_len)
+                cocotb.log.info("window at %d: DRAM time %s", start, {part: usage[part] for part in parts})
             return boundary, starts
         failures.append((boundary, problems[:2]))
     raise AssertionError(f"no window phase in {bracket} meets the rule: {failures[:3]}")
@@ -389,11 +393,10 @@ async def test_floor(dut):
     bound = floor - env.acct.overshoot
 
     def check(start, usage):
-        cocotb.log.info("window at %d: floor partition %d clocks, floor %d", start, usage[3], floor)
         return None if usage[3] >= bound else (start, usage[3], bound)
 
-    check_whole_windows(env, tracer, bracket, first, end, check)
-    await env.drain(limit=5000)
+    check_whole_windows(env, tracer, bracket, first, end, check, parts=range(4))
+    cocotb.log.info("floor %d clocks a window, less %d", floor, env.acct.overshoot)
 
 
 @cocotb.test()
@@ -408,8 +411,6 @@ async def test_ceiling_beside_normal_partition(dut):
     ceiling = ceiling_clocks(parts[0], env.acct)
 
     def check(start, usage):
-        cocotb.log.info("window at %d: capped partition %d clocks (ceiling %d + %d), normal %d", start, usage[0],
-                        ceiling, env.acct.overshoot, usage[1])
         if not ceiling - env.acct.overshoot <= usage[0] <= ceiling + env.acct.overshoot:
             return (start, "capped", usage[0])
         return None
@@ -423,7 +424,6 @@ async def test_ceiling_beside_normal_partition(dut):
     cocotb.log.info("normal partition: %.3f of the window's DRAM clocks beside the capped one", normal_rate)
     expected = ideal_shares({0: 15, 1: 1}, ceilings={0: 0.2})[1] * 0.5
     assert normal_rate >= expected, f"normal partition got {normal_rate:.3f} of the DRAM clocks"
-    await env.drain(limit=5000)
 
 
 @cocotb.test()
@@ -453,6 +453,7 @@ async def test_reconfigure_at_ceiling(dut):
     assert new_bracket[0] - bracket[1] <= window + 40, "commit not applied at the next window boundary"
     await run_until(env, new_bracket[1] + 2 * window)
     env.stream_map.clear()
+    await env.drain(limit=10000)
     tracer = charges(env)
     old_ceiling = ceiling_clocks(parts[0], env.acct)
     new_ceiling = ceiling_clocks(staged[0], env.acct)
@@ -470,7 +471,6 @@ async def test_reconfigure_at_ceiling(dut):
     else:
         raise AssertionError(f"usage around the boundary does not follow the two ceilings {old_ceiling} and "
                              f"{new_ceiling}: {results[:3]}")
-    await env.drain(limit=5000)
 
 
 # RESERVES
@@ -552,6 +552,7 @@ async def test_capped_writer_does_not_hold_write_mode(dut):
     end = first + SHORT_WINDOW.window_len // 3
     await run_until(env, end)
     env.stream_map.clear()
+    await env.drain(limit=10000)
     tracer = charges(env)
     usage = tracer.usage(first, end)
     reads = read_latencies(env.accepted, first, end)
@@ -559,7 +560,6 @@ async def test_capped_writer_does_not_hold_write_mode(dut):
     cocotb.log.info("capped writer: reader %d clocks, writer %d, reader p99 latency %d over %d reads", usage[0],
                     usage[1], percentile(reads, 0.99), len(reads))
     assert share >= 0.9, f"the reader got {share:.3f} of the DRAM time while the writer was capped"
-    await env.drain(limit=10000)
 
 
 @cocotb.test()
@@ -632,12 +632,11 @@ async def test_floor_reads_beside_write_stream(dut):
     end = first + 3 * SHORT_WINDOW.window_len
     await run_until(env, end)
     env.stream_map.clear()
+    await env.drain(limit=10000)
     tracer = charges(env)
     floor = floor_clocks(parts[0], env.acct)
 
     def check(start, usage):
-        cocotb.log.info("window at %d: floor reader %d clocks, floor %d, writer %d", start, usage[0], floor,
-                        usage[1])
         return None if usage[0] >= floor - env.acct.overshoot else (start, usage[0])
 
     check_whole_windows(env, tracer, bracket, first, end, check)
@@ -648,4 +647,3 @@ async def test_floor_reads_beside_write_stream(dut):
     # the idle figure. The bound below is the time to serve a full read queue at the floor rate, doubled.
     bound = 2 * 60 * SLOTS * 3 / (parts[0].floor_pct / 100 * SLOTS)
     assert worst <= bound, f"a floor partition's read waited {worst} cycles beside a write stream, bound {bound:.0f}"
-    await env.drain(limit=10000)
