@@ -458,10 +458,10 @@ def test_order_model_shares():
 
 
 def test_order_model_wraps():
-    model = part_model.OrderModel(vt_width=20, clamp_span=1 << 16)
+    model = part_model.OrderModel(vt_width=24, clamp_span=1 << 20)
     backlogged = [True] + [False] * 15
-    for _ in range(200):
-        model.charge(0, 8)  # weight 1 moves 32768 a charge, so the time wraps every 32
+    for _ in range(1200):
+        model.charge(0, 8)  # weight 1 moves 32768 a charge, so the time wraps every 512
         model.step(backlogged)
     backlogged[1] = True
     model.step(backlogged)

@@ -153,7 +153,8 @@ class AcctBench:
         await FallingEdge(self.dut.clk_i)
         sample = self._sample(backlogged)
         self.samples.append(sample)
-        if sample.window_end:
+        # The pulse that goes with INIT_DONE lets the register file apply a commit before the first window.
+        if sample.window_end and self.init_cycle is not None and self.cycle > self.init_cycle + 1:
             self.pulses.append(self.cycle)
         self._check_sample(sample)
         return sample
@@ -189,8 +190,12 @@ class AcctBench:
     # MODEL VIEW
 
     def window_starts(self):
-        """First cycle of each accounting window, from init and the window-end pulses."""
-        return [self.init_cycle + 1] + [pulse + 1 for pulse in self.pulses]
+        """First cycle of each accounting window, from init and the window-end pulses.
+
+        The pulse is high in a window's last cycle, and a command on tc_issue in that cycle is charged to the
+        window. Such a command is driven here before the edge after the pulse's sample, so it counts a cycle later.
+        """
+        return [self.init_cycle + 1] + [pulse + 2 for pulse in self.pulses]
 
     def window_start(self, cycle):
         starts = self.window_starts()
@@ -219,7 +224,7 @@ class AcctBench:
         window = self.acct.window_len
         assert self.pulses, "no window-end pulse"
         if first_expected:
-            first = self.pulses[0] - self.init_cycle
+            first = self.pulses[0] + 1 - self.init_cycle
             assert window - 2 <= first <= window + 2, f"first window-end pulse {first} cycles after init, " \
                 f"expected {window}"
         gaps = [second - first for first, second in zip(self.pulses, self.pulses[1:])]

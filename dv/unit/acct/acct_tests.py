@@ -208,7 +208,7 @@ async def test_idle_partition_rejoins(dut):
 
 @cocotb.test()
 async def test_virtual_time_wrap(dut):
-    """At a small VT_W a weight-1 RD moves the virtual time 2^15, so a few tens of cycles wrap it."""
+    """A weight-1 RD moves the virtual time 2^15, so at the smallest VT_W a few hundred reads wrap it."""
     assert VT_W < 32, "the wrap test runs on the small virtual-time build only"
     env = await bench(dut, AcctCfg(window_len=20000))
     saturate(env, range(2))

@@ -11,7 +11,7 @@ RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
 BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build"))
 TOP = "qdc_part_acct_tb"
 sys.path[:0] = [str(REPO / "dv"), str(HERE)]
-SMALL_VT_W = 20  # wraps after a few tens of weight-1 reads
+SMALL_VT_W = 24  # the smallest width the unit takes, wrapped by 512 weight-1 reads
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {}
