@@ -155,13 +155,15 @@ class ChargeTracer:
     owner(rank, bg, ba, row, col) gives the partition of an address, so every test gives each partition its own
     address range. A RD or WR goes to the owner of its line, an ACT to the request of the first column command
     that uses its row, and a PRE to the next ACT on its bank. A PRE is charged only when a request for another row
-    of the bank is pending when it issues, which is what a row miss forcing it means at the ports. Maintenance
-    lane commands are never charged.
+    of the bank is pending when it issues and the bank's next ACT follows within pre_to_act cycles, which is what
+    a row miss forcing it looks like at the ports. The second condition leaves out idle-timeout precharges of banks
+    whose waiting requests belong to a capped partition. Maintenance lane commands are never charged.
     """
 
-    def __init__(self, owner, acct=None):
+    def __init__(self, owner, acct=None, pre_to_act=32):
         self.owner = owner
         self.acct = acct or AcctCfg()
+        self.pre_to_act = pre_to_act
         self.charges = []
         self.banks = defaultdict(BankTrack)
         self.pending = defaultdict(deque)  # bank -> PendingRequest
@@ -232,6 +234,9 @@ class ChargeTracer:
         bank.open_row = command.row
         bank.act = self._charge(command.cycle, CMD_ACT, self.acct.act_cost)
         bank.act_pre = bank.pre
+        if bank.pre is not None and command.cycle - bank.pre.cycle > self.pre_to_act:
+            bank.pre.clocks = 0
+            bank.act_pre = None
         bank.pre = None
         self.acts.append(bank.act)
 

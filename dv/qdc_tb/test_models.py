@@ -466,3 +466,17 @@ def test_order_model_wraps():
     backlogged[1] = True
     model.step(backlogged)
     assert model.vt[1] == model.vt[0]
+
+
+def test_late_act_leaves_precharge_uncharged():
+    tracer = part_model.ChargeTracer(owner_by_row)
+    tracer.request_accepted(1, False, 1, (0, 0, 0, 0x100, 3))
+    tracer.command(command(2, 0, CMD_ACT, row=0x100))
+    tracer.command(command(8, 0, CMD_RD, row=0x100, col=3 << 4))
+    tracer.request_accepted(9, False, 2, (0, 0, 0, 0x200, 4))
+
+    # The other row's request waits, but its ACT comes long after the PRE: an idle precharge
+    tracer.command(command(60, 0, CMD_PRE))
+    tracer.command(command(200, 0, CMD_ACT, row=0x200))
+    tracer.command(command(206, 0, CMD_RD, row=0x200, col=4 << 4))
+    assert dict(tracer.usage(0, 300)) == {1: 16, 2: 16}
