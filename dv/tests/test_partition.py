@@ -282,6 +282,12 @@ async def fairness(dut, conflict_part):
         acts = tracer.act_counts(start, start + FAIRNESS_SPAN)
         cocotb.log.info("span %d: DRAM time %s, ACTs %s, unattributed %d", span, dict(usage), dict(acts),
                         tracer.unattributed(start, start + FAIRNESS_SPAN))
+        for part in weights:
+            reads = [request for request in env.accepted if request.part == part
+                     and start <= request.accept_cycle < start + FAIRNESS_SPAN and hasattr(request, "r_cycle")]
+            held = sum(request.r_cycle - request.accept_cycle for request in reads) / FAIRNESS_SPAN
+            cocotb.log.info("span %d partition %d: %d reads, %.1f entries held on average", span, part, len(reads),
+                            held)
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
 
 

@@ -259,7 +259,9 @@ class AcctBench:
             cycle = sample.cycle
             if cycle <= self.init_cycle:
                 continue
-            start = start_of(cycle)
+            # Samples of cycle n show the state after the charges counted up to cycle n, whose window starts are
+            # a cycle later than the design's own boundary.
+            start = start_of(cycle + 1)
             if cycle < start + BOUNDARY_SLACK:
                 reached = None
                 continue
@@ -287,7 +289,7 @@ class AcctBench:
             cycle = sample.cycle
             if cycle <= self.init_cycle + OUTPUT_LATENCY:
                 continue
-            start = self.window_start(cycle)
+            start = self.window_start(cycle + 1)
             if cycle - OUTPUT_LATENCY < start + BOUNDARY_SLACK:
                 continue
             history = self.samples[cycle - OUTPUT_LATENCY - self.samples[0].cycle: cycle - self.samples[0].cycle + 1]
