@@ -52,7 +52,14 @@ TESTS = {
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_fairness_conflict_on_weight_4":
+        "weights 4:3:2:1 give DRAM-time shares of about 0.32, 0.28, 0.22 and 0.18, outside 5% of each share",
+    "test_fairness_conflict_on_weight_1":
+        "weights 4:3:2:1 give DRAM-time shares of about 0.34, 0.31, 0.24 and 0.12, outside 5% of each share",
+    "test_isolation_same_bank_refresh":
+        "same-bank refresh is not built, so the 10% reader's p99 latency under load is over three times idle",
+}
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
 

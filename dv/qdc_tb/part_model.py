@@ -131,6 +131,7 @@ class Charge:
     kind: int  # command code
     clocks: int
     part: object = None  # None until attributed
+    waiting: tuple = ()  # for a PRE, the partitions with requests for another row of the bank
 
 
 @dataclass
@@ -243,9 +244,10 @@ class ChargeTracer:
     def _precharge(self, command, bank_key, bank):
         closed_row = bank.open_row
         self._close(bank_key, bank)
-        forced = any(request.key[3] != closed_row for request in self.pending[bank_key])
-        if forced:
+        waiting = tuple(sorted({request.part for request in self.pending[bank_key] if request.key[3] != closed_row}))
+        if waiting:
             bank.pre = self._charge(command.cycle, CMD_PRE, self.acct.pre_cost)
+            bank.pre.waiting = waiting
 
     def _maintenance_close(self, command):
         if command.code == CMD_PREAB:

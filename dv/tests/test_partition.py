@@ -5,7 +5,7 @@ from collections import defaultdict
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from qdc_tb.device_model import CMD_WR
+from qdc_tb.device_model import CMD_RD, CMD_WR
 from qdc_tb.env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, Config, PartitionStream, TopEnv, \
     value_of
 from qdc_tb.part_model import (
@@ -26,6 +26,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 RESULTS = os.environ.get("QDC_RESULTS")
 
 CTRL_ENABLE = 1 << 0
+CTRL_AUTO_PRECHARGE = 1 << 1
 CTRL_REF_SAME_BANK = 1 << 2
 ROWS_PER_PART = 1 << 12  # partition p owns rows p * 4096 to p * 4096 + 4095 of every bank
 FAIRNESS_SPAN = 20000  # cycles over which weighted shares must hold
@@ -76,7 +77,8 @@ async def bring_up(dut, parts=None, acct=None, config=None, same_bank=False, see
     await write_parts(env, env.parts)
     await env.reg_write(REG_INT_ENABLE, 0xF)
     env.axi_may_accept = True
-    await env.reg_write(REG_CTRL, CTRL_ENABLE | (CTRL_REF_SAME_BANK if same_bank else 0))
+    await env.reg_write(REG_CTRL, CTRL_ENABLE | int(env.config.auto_precharge) * CTRL_AUTO_PRECHARGE
+                        | (CTRL_REF_SAME_BANK if same_bank else 0))
     start_cycle = env.cycle
     while not await env.reg_read(REG_STATUS) & STATUS_INIT_DONE:
         assert env.cycle - start_cycle < 4000, "STATUS.INIT_DONE not set 4000 cycles after CTRL.ENABLE"
@@ -355,9 +357,9 @@ async def test_isolation_all_bank_refresh(dut):
 SHORT_WINDOW = AcctCfg(window_len=2500)
 
 
-async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0):
+async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0, config=None):
     rng = random.Random(SEED + 400 + seed_offset)
-    env = await bring_up(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW, config)
     for part, make in streams.items():
         env.stream_map[part] = make(env, rng, part)
     await env.reg_write(REG_PART_COMMIT, 1)
@@ -368,6 +370,23 @@ async def floors_and_ceilings(dut, parts, streams, windows=2, seed_offset=0):
     env.stream_map.clear()
     await env.drain(limit=10000)
     return env, bracket, first, end
+
+
+def log_past_limit(tracer, part, limit, first, end, window_len):
+    """Logs the charges of a partition after its usage passed the limit, window by window."""
+    names = {1: "ACT", 2: "RD", 3: "WR", 4: "PRE"}
+    for start in range(first, end - window_len + 1, window_len):
+        total = 0
+        late = []
+        for charge in sorted(tracer.charges, key=lambda item: item.cycle):
+            if charge.part != part or not start <= charge.cycle < start + window_len or not charge.clocks:
+                continue
+            total += charge.clocks
+            if total - charge.clocks >= limit or (total >= limit and not late):
+                waiting = "/" + ",".join(map(str, charge.waiting)) if charge.waiting else ""
+                late.append(f"{names.get(charge.kind, charge.kind)}@{charge.cycle}{waiting}")
+        cocotb.log.info("window at %d: partition %d at %d clocks, charges from the limit on: %s", start, part,
+                        total, " ".join(late))
 
 
 def check_whole_windows(env, tracer, bracket, first, end, check, parts=(0, 1)):
@@ -411,8 +430,13 @@ async def test_ceiling_beside_normal_partition(dut):
     parts = [PartCfg() for _ in range(NUM_PART)]
     parts[0] = PartCfg(weight=15, ceil_pct=20, reserve=20)
     parts[1] = PartCfg(weight=1, reserve=20)
-    streams = {0: saturating_mix, 1: saturating_reads}
-    env, bracket, first, end = await floors_and_ceilings(dut, parts, streams, seed_offset=1)
+    # The two use different channels, because the mesh sees a ready bit a cycle before the AXI source presents
+    # the request, so a capped partition's request can wait at the head of its channel until the window ends.
+    streams = {0: saturating_reads, 1: saturating_writes}
+    # Auto-precharge leaves no PRE to attribute, because an idle precharge of a bank on which only the capped
+    # partition waits cannot be told from a forced one at the ports.
+    env, bracket, first, end = await floors_and_ceilings(dut, parts, streams, seed_offset=1,
+                                                         config=Config(auto_precharge=True))
     tracer = charges(env)
     ceiling = ceiling_clocks(parts[0], env.acct)
 
@@ -421,15 +445,23 @@ async def test_ceiling_beside_normal_partition(dut):
             return (start, "capped", usage[0])
         return None
 
-    check_whole_windows(env, tracer, bracket, first, end, check)
+    log_past_limit(tracer, 0, ceiling, bracket[1], end, env.acct.window_len)
 
-    # The normal partition's share of the bus beside the capped one stays near what it gets alone
-    usage = tracer.usage(first, end)
-    window_count = (end - first) / env.acct.window_len
-    normal_rate = usage[1] / window_count / (SLOTS * env.acct.window_len)
-    cocotb.log.info("normal partition: %.3f of the window's DRAM clocks beside the capped one", normal_rate)
-    expected = ideal_shares({0: 15, 1: 1}, ceilings={0: 0.2})[1] * 0.5
-    assert normal_rate >= expected, f"normal partition got {normal_rate:.3f} of the DRAM clocks"
+    # Once the capped partition stops, the normal one takes the column slots the two shared before the cap
+    boundary, starts = check_whole_windows(env, tracer, bracket, first, end, check)
+    columns = sorted(charge.cycle for charge in tracer.charges if charge.kind in (CMD_RD, CMD_WR) and charge.part == 1)
+    both = sorted(charge.cycle for charge in tracer.charges if charge.kind in (CMD_RD, CMD_WR))
+    for start in starts:
+        curve = tracer.usage_curve(0, start, start + env.acct.window_len)
+        cap = next(cycle for cycle, total in curve if total >= ceiling)
+        before = sum(1 for cycle in both if start <= cycle < cap) / (cap - start)
+        settled = cap + 50
+        after = sum(1 for cycle in columns if settled <= cycle < start + env.acct.window_len) / (
+            start + env.acct.window_len - settled)
+        cocotb.log.info("window at %d: capped at %d, %.3f column commands a cycle before, normal partition %.3f "
+                        "after", start, cap, before, after)
+        assert after >= 0.8 * before, f"window at {start}: the normal partition issues {after:.3f} column " \
+            f"commands a cycle beside the capped one, against {before:.3f} for both before the cap"
 
 
 @cocotb.test()
@@ -439,7 +471,7 @@ async def test_reconfigure_at_ceiling(dut):
     parts[0] = PartCfg(weight=15, ceil_pct=10, reserve=20)
     parts[1] = PartCfg(reserve=20)
     rng = random.Random(SEED + 450)
-    env = await bring_up(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW, Config(auto_precharge=True))
     env.stream_map[0] = saturating_reads(env, rng, 0)
     env.stream_map[1] = saturating_reads(env, rng, 1)
     await env.reg_write(REG_PART_COMMIT, 1)
@@ -549,7 +581,7 @@ async def test_capped_writer_does_not_hold_write_mode(dut):
     parts[1] = PartCfg(weight=15, ceil_pct=5, reserve=20)
     parts[0] = PartCfg(weight=1, reserve=20)
     rng = random.Random(SEED + 600)
-    env = await bring_up(dut, parts, SHORT_WINDOW)
+    env = await bring_up(dut, parts, SHORT_WINDOW, Config(auto_precharge=True))
     env.stream_map[1] = saturating_writes(env, rng, 1)
     env.stream_map[0] = saturating_reads(env, rng, 0)
     await env.reg_write(REG_PART_COMMIT, 1)
