@@ -436,7 +436,6 @@ class TopEnv:
             if self.in_reset:
                 continue
             if self.streams is not None:
-                self._mesh_streams()
                 continue
             if self.pending_ar and self.ar.count() == 0:
                 ready = value_of(dut.rd_part_ready)
@@ -456,34 +455,80 @@ class TopEnv:
     # PARTITION MESH
 
     def use_streams(self, streams):
-        """Replaces the single request queue by one stream per partition (part -> PartitionStream)."""
+        """Replaces the single request queue by one stream per partition (part -> PartitionStream).
+
+        The mesh then drives AR, AW and W itself. The AXI sources present a request in the cycle after it is
+        queued, so a ready bit read when queueing it would be a cycle old when the request shows.
+        """
         self.streams = streams
         self.stream_turn = {False: 0, True: 0}
+        self.stream_driven = {False: None, True: None}
+        cocotb.start_soon(self._stream_driver())
 
-    def _mesh_streams(self):
-        """Round robin over the partitions whose ready bit is set and whose next request is on that channel."""
-        for write, source, ready_signal in ((False, self.ar, self.dut.rd_part_ready),
-                                            (True, self.aw, self.dut.wr_part_ready)):
-            if source.count():
+    async def _stream_driver(self):
+        """Reads each cycle's ready bits at the falling edge and presents a request of a partition whose bit is set.
+
+        Values read just after a rising edge are those of the cycle that ended, so handshakes are taken there.
+        """
+        dut = self.dut
+        h = self.handles
+        while True:
+            await RisingEdge(dut.clk)
+            if value_of(h.s_axi_arvalid) and value_of(h.s_axi_arready):
+                self.stream_driven[False] = None
+            if value_of(h.s_axi_awvalid) and value_of(h.s_axi_awready):
+                self.stream_driven[True] = None
+            await FallingEdge(dut.clk)
+            if self.in_reset or self.streams is None:
                 continue
-            ready = value_of(ready_signal)
-            turn = self.stream_turn[write]
-            for offset in range(NUM_PART):
-                part = (turn + offset) % NUM_PART
-                stream = self.streams.get(part)
-                if stream is None or not (ready >> part) & 1:
-                    continue
-                request = stream.head(self.cycle)
-                if request is None or request.write != write:
-                    continue
-                stream.take()
-                request.present_cycle = self.cycle
-                if write:
-                    self._present_write(request)
-                else:
-                    self._present_read(request)
-                self.stream_turn[write] = (part + 1) % NUM_PART
-                break
+            for write, ready_signal in ((False, dut.rd_part_ready), (True, dut.wr_part_ready)):
+                if self.stream_driven[write] is None:
+                    self._stream_present(write, value_of(ready_signal))
+
+    def _stream_present(self, write, ready):
+        """Round robin over the partitions whose ready bit is set and whose next request is on that channel."""
+        dut = self.dut
+        turn = self.stream_turn[write]
+        for offset in range(NUM_PART):
+            part = (turn + offset) % NUM_PART
+            stream = self.streams.get(part)
+            if stream is None or not (ready >> part) & 1:
+                continue
+            request = stream.head(self.cycle)
+            if request is None or request.write != write:
+                continue
+            stream.take()
+            request.present_cycle = self.cycle
+            self.stream_driven[write] = request
+            self.stream_turn[write] = (part + 1) % NUM_PART
+            if write:
+                self.presented_aw.append(request)
+                dut.s_axi_awid.value = request.rid
+                dut.s_axi_awaddr.value = request.addr
+                dut.s_axi_awlen.value = request.length
+                dut.s_axi_awsize.value = request.size
+                dut.s_axi_awburst.value = request.burst
+                dut.s_axi_awuser.value = request.part
+                dut.s_axi_awvalid.value = 1
+                dut.s_axi_wdata.value = int.from_bytes(request.data, "little")
+                dut.s_axi_wstrb.value = request.strb
+                dut.s_axi_wlast.value = 1
+                dut.s_axi_wvalid.value = 1
+            else:
+                self.presented_ar.append(request)
+                dut.s_axi_arid.value = request.rid
+                dut.s_axi_araddr.value = request.addr
+                dut.s_axi_arlen.value = request.length
+                dut.s_axi_arsize.value = request.size
+                dut.s_axi_arburst.value = request.burst
+                dut.s_axi_aruser.value = request.part
+                dut.s_axi_arvalid.value = 1
+            return
+        if write:
+            dut.s_axi_awvalid.value = 0
+            dut.s_axi_wvalid.value = 0
+        else:
+            dut.s_axi_arvalid.value = 0
 
     def _present_read(self, request):
         self.presented_ar.append(request)

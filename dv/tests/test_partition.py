@@ -430,9 +430,7 @@ async def test_ceiling_beside_normal_partition(dut):
     parts = [PartCfg() for _ in range(NUM_PART)]
     parts[0] = PartCfg(weight=15, ceil_pct=20, reserve=20)
     parts[1] = PartCfg(weight=1, reserve=20)
-    # The two use different channels, because the mesh sees a ready bit a cycle before the AXI source presents
-    # the request, so a capped partition's request can wait at the head of its channel until the window ends.
-    streams = {0: saturating_reads, 1: saturating_writes}
+    streams = {0: saturating_mix, 1: saturating_reads}
     # Auto-precharge leaves no PRE to attribute, because an idle precharge of a bank on which only the capped
     # partition waits cannot be told from a forced one at the ports.
     env, bracket, first, end = await floors_and_ceilings(dut, parts, streams, seed_offset=1,
@@ -622,11 +620,10 @@ async def test_write_miss_precharge_beside_read_hits(dut):
     # A burst of writes above WM_HIGH, one of them a miss in the hot bank
     miss_row = ROWS_PER_PART + 9
     miss = config.encode(*bank, miss_row, 7)
-    writes = [env.write(line_addr(random_line(env, rng, 1)), rng.randbytes(64), wid=0x20, part=1) for _ in range(30)]
-    writes.append(env.write(line_addr(miss), rng.randbytes(64), wid=0x20, part=1))
-    writes += [env.write(line_addr(random_line(env, rng, 1)), rng.randbytes(64), wid=0x20, part=1) for _ in range(30)]
-    env.streams = None  # the plain mesh takes the writes; partition 0's hits keep coming from a second task
-    feeder = cocotb.start_soon(keep_reading(env, hits))
+    lines = [random_line(env, rng, 1) for _ in range(30)] + [miss] + [random_line(env, rng, 1) for _ in range(30)]
+    writes = [env.new_request(True, line_addr(line), rid=0x20, part=1, data=rng.randbytes(64)) for line in lines]
+    burst = iter(writes)
+    env.stream_map[1] = PartitionStream(lambda cycle: next(burst, None))
     start_cycle = env.cycle
     limit = 3000
     while not any(command.code == CMD_WR and (command.rank, command.bg, command.ba, command.row) == bank + (miss_row,)
@@ -634,17 +631,9 @@ async def test_write_miss_precharge_beside_read_hits(dut):
         await env.cycles(1)
         assert env.cycle - start_cycle < limit, f"WR of the write miss not issued within {limit} cycles"
     cocotb.log.info("write miss sent its WR %d cycles after the burst", env.cycle - start_cycle)
-    feeder.kill()
     await env.wait(writes, limit=5000)
+    env.stream_map.clear()
     await env.drain(limit=5000)
-
-
-async def keep_reading(env, make, depth=4):
-    while True:
-        while len(env.pending_ar) < depth:
-            request = make(env.cycle)
-            env.pending_ar.append(request)
-        await env.cycles(1)
 
 
 @cocotb.test()
