@@ -54,9 +54,9 @@ TESTS = {
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
     "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 give DRAM-time shares of about 0.32, 0.28, 0.22 and 0.18, outside 5% of each share",
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.34, 0.29, 0.22, 0.14",
     "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 give DRAM-time shares of about 0.34, 0.31, 0.24 and 0.12, outside 5% of each share",
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.36, 0.32, 0.21, 0.10",
     "test_isolation_same_bank_refresh":
         "same-bank refresh is not built, so the 10% reader's p99 latency under load is over three times idle",
 }
