@@ -408,10 +408,14 @@ def check_whole_windows(env, tracer, bracket, first, end, check, parts=(0, 1)):
 async def test_floor(dut):
     parts = [PartCfg() for _ in range(NUM_PART)]
     parts[0].weight = 15
-    parts[3].floor_pct = 30
+    parts[3].floor_pct = 50  # well above what its weight gives it, and its reads are mostly row hits
+
+    def hits(env, rng, part):
+        return saturating_reads(env, rng, part, rows=[5])
+
     for part in range(4):
         parts[part].reserve = 15
-    streams = {0: saturating_reads, 1: saturating_reads, 2: saturating_reads, 3: saturating_reads}
+    streams = {0: saturating_reads, 1: saturating_reads, 2: saturating_reads, 3: hits}
     env, bracket, first, end = await floors_and_ceilings(dut, parts, streams)
     tracer = charges(env)
     floor = floor_clocks(parts[3], env.acct)
