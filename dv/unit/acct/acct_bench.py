@@ -269,9 +269,9 @@ class AcctBench:
             strict = amount(start + BOUNDARY_SLACK, cycle - OUTPUT_LATENCY)
             if flag(sample):
                 assert generous >= limit, f"cycle {cycle}: partition {part} {name} at {generous} of {limit} " \
-                    f"in the window at {start}: " + " ".join(
+                    f"in the window at {start}, last commands (cycle/lane/code/charged/scrub): " + " ".join(
                         f"{c}/{lane}/{i.cmd}/{int(i.charged)}/{int(i.scrub)}" for c, lane, i in self.issue_log
-                        if i.part == part and start - 5 <= c <= cycle)
+                        if i.part == part and max(start - 5, cycle - 60) <= c <= cycle)
                 if reached is not None:
                     latencies.append(cycle - reached)
                     reached = None
@@ -314,8 +314,10 @@ class AcctBench:
         return checked
 
     def _urgent_trace(self, part, start, cycle):
+        """Last samples as cycle:urgent/backlogged/usage/entitlement, for a failure message."""
         rows = []
-        for past in self.samples[start - 6 - self.samples[0].cycle: cycle + 1 - self.samples[0].cycle]:
+        first = max(start - 6, cycle - 40)
+        for past in self.samples[first - self.samples[0].cycle: cycle + 1 - self.samples[0].cycle]:
             rows.append(f"{past.cycle}:{(past.urgent >> part) & 1}/{int(past.backlogged[part])}/"
                         f"{self.usage(part, start, past.cycle)}/{self.parts[part].floor_pct * 8 * (past.cycle - start + 1)}")
         return "\n" + " ".join(rows)

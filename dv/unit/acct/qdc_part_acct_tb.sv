@@ -4,32 +4,32 @@ module qdc_part_acct_tb
 #(
     parameter int unsigned VT_W = 32
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
-    input  logic                         init_done_i,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       init_done_i,
     // accounting registers
-    input  logic [                 19:0] window_len_i,
-    input  logic [                 19:0] act_window_i,
-    input  logic [                  7:0] act_cost_i,
-    input  logic [                  7:0] pre_cost_i,
-    input  logic [       NUM_PART*32-1:0] part_cfg_i,        // PART_CFG register words
+    input  logic [               19:0] window_len_i,
+    input  logic [               19:0] act_window_i,
+    input  logic [                7:0] act_cost_i,
+    input  logic [                7:0] pre_cost_i,
+    input  logic [    NUM_PART*32-1:0] part_cfg_i,       // PART_CFG register words
     // issued commands per lane
-    input  logic [         NUM_LANE-1:0] issue_valid_i,
-    input  logic [       NUM_LANE*4-1:0] issue_cmd_i,
-    input  logic [  NUM_LANE*PART_W-1:0] issue_part_i,
-    input  logic [         NUM_LANE-1:0] issue_charged_i,
-    input  logic [         NUM_LANE-1:0] issue_scrub_i,
+    input  logic [       NUM_LANE-1:0] issue_valid_i,
+    input  logic [     NUM_LANE*4-1:0] issue_cmd_i,
+    input  logic [NUM_LANE*PART_W-1:0] issue_part_i,
+    input  logic [       NUM_LANE-1:0] issue_charged_i,
+    input  logic [       NUM_LANE-1:0] issue_scrub_i,
     // queue entries waiting for a command
-    input  logic [         RQ_DEPTH-1:0] rq_valid_i,
-    input  logic [  RQ_DEPTH*PART_W-1:0] rq_part_i,
-    input  logic [         WQ_DEPTH-1:0] wq_valid_i,
-    input  logic [  WQ_DEPTH*PART_W-1:0] wq_part_i,
+    input  logic [       RQ_DEPTH-1:0] rq_valid_i,
+    input  logic [RQ_DEPTH*PART_W-1:0] rq_part_i,
+    input  logic [       WQ_DEPTH-1:0] wq_valid_i,
+    input  logic [WQ_DEPTH*PART_W-1:0] wq_part_i,
     // order
-    output logic                         window_end_o,
-    output logic [  NUM_PART*PART_W-1:0] order_o,
-    output logic [         NUM_PART-1:0] urgent_o,
-    output logic [         NUM_PART-1:0] capped_o,
-    output logic [         NUM_PART-1:0] act_limited_o
+    output logic                       window_end_o,
+    output logic [NUM_PART*PART_W-1:0] order_o,
+    output logic [       NUM_PART-1:0] urgent_o,
+    output logic [       NUM_PART-1:0] capped_o,
+    output logic [       NUM_PART-1:0] act_limited_o
 );
 
   qdc_cfg_t cfg;
@@ -90,16 +90,16 @@ module qdc_part_acct_tb
   qdc_part_acct #(
       .VT_W(VT_W)
   ) u_acct (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .cfg_i                (cfg),
-      .part_cfg_i           (part_cfg),
-      .ref_acct_init_done_i (init_done_i),
-      .tc_issue_i           (tc_issue),
-      .rq_sched_entry_i     (rq_sched_entry),
-      .wq_sched_entry_i     (wq_sched_entry),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .cfg_i                 (cfg),
+      .part_cfg_i            (part_cfg),
+      .ref_acct_init_done_i  (init_done_i),
+      .tc_issue_i            (tc_issue),
+      .rq_sched_entry_i      (rq_sched_entry),
+      .wq_sched_entry_i      (wq_sched_entry),
       .acct_regs_window_end_o(window_end_o),
-      .acct_part_order_o    (part_order)
+      .acct_part_order_o     (part_order)
   );
 
   // ORDER
