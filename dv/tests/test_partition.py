@@ -97,14 +97,14 @@ async def write_parts(env, parts):
 
 async def commit_boundary(env, limit):
     """Polls PART_COMMIT after a commit. Returns (lo, hi): the window boundary lies in cycles lo to hi."""
-    last_pending = env.cycle
+    first = last_pending = env.cycle
     while True:
         before = env.cycle
         pending = await env.reg_read(REG_PART_COMMIT)
         if not pending & 1:
             return last_pending, env.cycle
         last_pending = before
-        assert env.cycle - last_pending < limit, f"PART_COMMIT still reads 1 after {limit} cycles"
+        assert env.cycle - first < limit, f"PART_COMMIT still reads 1 after {limit} cycles"
 
 
 async def run_until(env, cycle):
