@@ -44,6 +44,7 @@ TESTS = {
         "test_floor",
         "test_ceiling_beside_normal_partition",
         "test_reconfigure_at_ceiling",
+        "test_act_limit",
         "test_reserve_raised_under_full_occupancy",
         "test_capped_writer_does_not_hold_write_mode",
         "test_write_miss_precharge_beside_read_hits",

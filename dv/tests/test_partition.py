@@ -9,6 +9,7 @@ from qdc_tb.device_model import CMD_RD, CMD_WR
 from qdc_tb.env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, Config, PartitionStream, TopEnv, \
     value_of
 from qdc_tb.part_model import (
+    ACT_OVERSHOOT,
     NUM_PART,
     REG_PART_CFG0,
     REG_PART_COMMIT,
@@ -511,6 +512,39 @@ async def test_reconfigure_at_ceiling(dut):
     else:
         raise AssertionError(f"usage around the boundary does not follow the two ceilings {old_ceiling} and "
                              f"{new_ceiling}: {results[:3]}")
+
+
+@cocotb.test()
+async def test_act_limit(dut):
+    """A row-conflict partition stops taking ACTs at its limit in each ACT window, within the 12 already picked."""
+    acct = AcctCfg(window_len=2560, act_window=128)
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=15, act_limit=6, reserve=20)
+    parts[1] = PartCfg(weight=1, reserve=20)
+    rng = random.Random(SEED + 470)
+    env = await bring_up(dut, parts, acct)
+    env.stream_map[0] = row_conflicts(env, rng, 0)
+    env.stream_map[1] = saturating_reads(env, rng, 1)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    bracket = await commit_boundary(env, 2 * acct.window_len)
+    first = bracket[1] + 1
+    end = first + acct.window_len
+    await run_until(env, end)
+    env.stream_map.clear()
+    await env.drain(limit=10000)
+    tracer = charges(env)
+    limit = parts[0].act_limit + ACT_OVERSHOOT
+    phases = []
+    for boundary, starts in windows_from(bracket, acct.act_window, first, end):
+        counts = [tracer.act_counts(start, start + acct.act_window)[0] for start in starts]
+        phases.append((max(counts), boundary, counts))
+    most, boundary, counts = min(phases)
+    cocotb.log.info("ACTs of the limited partition per ACT window (boundary %d): %s", boundary, counts)
+    assert most <= limit, f"{most} ACTs in one ACT window with ACT_LIMIT {parts[0].act_limit}: {counts}"
+    assert sum(count >= parts[0].act_limit for count in counts) >= len(counts) // 2, \
+        f"the partition rarely reached its ACT limit, so the test shows nothing: {counts}"
+    usage = tracer.usage(first, end)
+    cocotb.log.info("DRAM time over the run: limited %d, normal %d", usage[0], usage[1])
 
 
 # RESERVES
