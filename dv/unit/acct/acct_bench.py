@@ -7,7 +7,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from qdc_tb.device_model import CMD_ACT, CMD_PRE, CMD_RD, CMD_WR
-from qdc_tb.part_model import COLUMN_COST, NUM_PART, SLOTS, AcctCfg, PartCfg, is_urgent
+from qdc_tb.part_model import COLUMN_COST, NUM_PART, SLOTS, AcctCfg, OrderModel, PartCfg, inv_weight, is_urgent
 
 NUM_LANE = 4
 QUEUE_DEPTH = 64
@@ -17,6 +17,8 @@ ENTRIES_PER_PART = 4
 # this much to the accounting unit once the scheduler's pick and issue stages are taken off.
 OUTPUT_LATENCY = 6
 BOUNDARY_SLACK = 3
+ORDER_HISTORY = 8  # cycles over which the model's order of a pair must hold before the design's is checked
+ORDER_MARGIN_CYCLES = 16  # virtual-time gap, in cycles of the largest charge, that pipeline timing cannot close
 
 
 @dataclass
@@ -59,6 +61,8 @@ class AcctBench:
         self.pulses = []
         self.backlog = [0] * NUM_PART  # entries per partition, read queue first
         self.issue_log = []
+        self.vt_model = OrderModel(parts=self.parts, acct=self.acct)
+        self.vt_history = []  # (cycle, virtual times, backlogged) after each cycle's charges
         self.early_orders = []  # cycles before INIT_DONE whose order was not a permutation
 
     # START
@@ -136,6 +140,7 @@ class AcctBench:
                 self._charge(issue.part, cycle, self.acct.pre_cost)
 
     def _charge(self, part, cycle, clocks):
+        self.vt_model.charge(part, clocks)
         self.charges[part].append((cycle, clocks))
         sums = self.charge_sums[part]
         self.charge_cycles[part].append(cycle)
@@ -150,6 +155,8 @@ class AcctBench:
         await RisingEdge(self.dut.clk_i)
         self.cycle += 1
         self._record(issues, self.cycle)
+        self.vt_model.clamp(backlogged)
+        self.vt_history.append((self.cycle, list(self.vt_model.vt), backlogged))
         await FallingEdge(self.dut.clk_i)
         sample = self._sample(backlogged)
         self.samples.append(sample)
@@ -321,6 +328,43 @@ class AcctBench:
             rows.append(f"{past.cycle}:{(past.urgent >> part) & 1}/{int(past.backlogged[part])}/"
                         f"{self.usage(part, start, past.cycle)}/{self.parts[part].floor_pct * 8 * (past.cycle - start + 1)}")
         return "\n" + " ".join(rows)
+
+    def check_order_pairs(self):
+        """Pairs of partitions of one urgency class come in the order of their virtual times.
+
+        Virtual times follow the charges driven here, clamped to the smallest backlogged one. A pair is checked only
+        when both partitions stayed backlogged and the model kept them in one order by a wide margin over the last
+        ORDER_HISTORY cycles, so the design's pipeline and its older Vmin cannot change the outcome.
+        """
+        largest = max(COLUMN_COST, self.acct.act_cost, self.acct.pre_cost) * 3 * inv_weight(1)
+        margin = ORDER_MARGIN_CYCLES * largest
+        modulus = self.vt_model.modulus
+        first_cycle = self.vt_history[0][0]
+        checked = 0
+        for sample in self.samples:
+            index = sample.cycle - first_cycle
+            if sample.cycle <= self.init_cycle + ORDER_HISTORY or index < ORDER_HISTORY:
+                continue
+            history = self.vt_history[index - ORDER_HISTORY: index + 1]
+            steady = [part for part in range(NUM_PART) if all(backlogged[part] for _, _, backlogged in history)]
+            position = {part: place for place, part in enumerate(sample.order)}
+            for first in steady:
+                for second in steady:
+                    if first >= second or (sample.urgent >> first) & 1 != (sample.urgent >> second) & 1:
+                        continue
+                    gaps = [(vt[second] - vt[first]) % modulus for _, vt, _ in history]
+                    gaps = [gap - modulus if gap >= modulus // 2 else gap for gap in gaps]
+                    if all(gap > margin for gap in gaps):
+                        earlier, later = first, second
+                    elif all(gap < -margin for gap in gaps):
+                        earlier, later = second, first
+                    else:
+                        continue
+                    checked += 1
+                    assert position[earlier] < position[later], f"cycle {sample.cycle}: partition {earlier} " \
+                        f"has the smaller virtual time by at least {min(abs(gap) for gap in gaps)} but comes after " \
+                        f"partition {later} in {sample.order}"
+        return checked
 
     # CLOSED LOOP
 

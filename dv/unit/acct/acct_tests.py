@@ -72,6 +72,9 @@ async def test_random_issue(dut):
     env.check_pulses()
     checked = env.check_urgent()
     assert checked > 10000, f"only {checked} urgent samples were steady enough to check"
+    pairs = env.check_order_pairs()
+    cocotb.log.info("%d urgent samples and %d ordered pairs checked against the model", checked, pairs)
+    assert pairs > 5000, f"only {pairs} pairs of partitions were far enough apart to check their order"
     for part in range(NUM_PART):
         latencies = env.check_capped(part)
         env.check_act_limited(part)
