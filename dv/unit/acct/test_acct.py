@@ -74,9 +74,11 @@ def test_acct_unit_small_virtual_time():
     assert total > 0 and failed == 0, f"{failed} of {total} virtual-time wrap tests failed"
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
-def test_acct_unit_known_issue(name):
-    vt_width = SMALL_VT_W if "wrap" in name else 32
-    total, failed = run(vt_width, rf"\.{name}$", f"results_{name}.xml")
-    assert total == 1 and failed == 0, KNOWN_ISSUES[name]
+if KNOWN_ISSUES:
+
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
+    def test_acct_unit_known_issue(name):
+        vt_width = SMALL_VT_W if "wrap" in name else 32
+        total, failed = run(vt_width, rf"\.{name}$", f"results_{name}.xml")
+        assert total == 1 and failed == 0, KNOWN_ISSUES[name]
