@@ -7,7 +7,8 @@ NUM_PART = 16
 COLUMN_COST = 8
 SLOTS = 8
 VT_SCALE = 4096
-OVERSHOOT_CYCLES = 6
+OVERSHOOT_CYCLES = 8  # charges past a ceiling
+SHORTFALL_CYCLES = 6  # charges short of a floor
 ACT_OVERSHOOT = 12
 FLOOR_SUM_LIMIT = 60
 RESERVE_SUM_LIMIT = 60
@@ -71,7 +72,17 @@ class AcctCfg:
     @property
     def overshoot(self):
         """Charges of the commands picked before a cap takes hold, in DRAM clocks."""
-        return OVERSHOOT_CYCLES * (COLUMN_COST + 2 * max(self.act_cost, self.pre_cost))
+        return OVERSHOOT_CYCLES * self.cycle_charge
+
+    @property
+    def shortfall(self):
+        """How far below its floor share a partition may end a window, in DRAM clocks."""
+        return SHORTFALL_CYCLES * self.cycle_charge
+
+    @property
+    def cycle_charge(self):
+        """The most one cycle's commands of one partition can be charged."""
+        return COLUMN_COST + 2 * max(self.act_cost, self.pre_cost)
 
 
 # RULES OF THE SPECIFICATION

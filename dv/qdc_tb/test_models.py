@@ -391,7 +391,7 @@ def test_cap_and_floor_rules():
     assert part_model.ceiling_clocks(part_model.PartCfg(ceil_pct=100), acct) is None
     assert part_model.is_urgent(79, 100, True, cfg) and not part_model.is_urgent(80, 100, True, cfg)
     assert not part_model.is_urgent(0, 100, False, cfg)
-    assert acct.overshoot == 6 * (8 + 16)
+    assert acct.overshoot == 8 * (8 + 16) and acct.shortfall == 6 * (8 + 16)
     assert part_model.PartCfg.from_word(cfg.word()) == cfg
 
 

@@ -420,13 +420,13 @@ async def test_floor(dut):
     env, bracket, first, end = await floors_and_ceilings(dut, parts, streams)
     tracer = charges(env)
     floor = floor_clocks(parts[3], env.acct)
-    bound = floor - env.acct.overshoot
+    bound = floor - env.acct.shortfall
 
     def check(start, usage):
         return None if usage[3] >= bound else (start, usage[3], bound)
 
     check_whole_windows(env, tracer, bracket, first, end, check, parts=range(4))
-    cocotb.log.info("floor %d clocks a window, less %d", floor, env.acct.overshoot)
+    cocotb.log.info("floor %d clocks a window, less %d", floor, env.acct.shortfall)
 
 
 @cocotb.test()
@@ -702,7 +702,7 @@ async def test_floor_reads_beside_write_stream(dut):
     floor = floor_clocks(parts[0], env.acct)
 
     def check(start, usage):
-        return None if usage[0] >= floor - env.acct.overshoot else (start, usage[0])
+        return None if usage[0] >= floor - env.acct.shortfall else (start, usage[0])
 
     check_whole_windows(env, tracer, bracket, first, end, check)
     reads = read_latencies(env.accepted, first, end)

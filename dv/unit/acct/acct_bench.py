@@ -11,10 +11,9 @@ from qdc_tb.part_model import COLUMN_COST, NUM_PART, SLOTS, AcctCfg, OrderModel,
 
 NUM_LANE = 4
 QUEUE_DEPTH = 64
-ENTRIES_PER_PART = 4
 
-# Cycles the outputs may trail the charges they follow. The ceiling overshoot of six cycles of charges leaves
-# this much to the accounting unit once the scheduler's pick and issue stages are taken off.
+# Cycles the outputs may trail the charges they follow. The floor and ceiling bounds allow six to eight cycles of
+# charges for the unit and the scheduler together, so the unit alone must fit well inside this.
 OUTPUT_LATENCY = 6
 BOUNDARY_SLACK = 3
 ORDER_HISTORY = 8  # cycles over which the model's order of a pair must hold before the design's is checked

@@ -134,7 +134,7 @@ async def test_floor_shares(dut):
         usage = env.usage(3, first, end - 1)
         floor = parts[3].floor_pct * SLOTS * acct.window_len / 100
         cocotb.log.info("window at %d: floor partition %d clocks, floor %d", first, usage, floor)
-        assert usage >= floor - acct.overshoot, f"window at {first}: floor partition got {usage}, floor {floor}"
+        assert usage >= floor - acct.shortfall, f"window at {first}: floor partition got {usage}, floor {floor}"
     # The floor is a number of clocks, and the rest of the DRAM time goes by weight
     check_shares(env, starts[1], starts[2] - 1, ideal_shares({0: 8, 1: 1, 2: 1}), "beside a 40% floor")
     assert env.check_urgent() > 0
