@@ -46,15 +46,23 @@ Write path
 ----------
 
 - Cycle 0. AW and W handshake together.
-- Cycle 1. ``fe_wq_install`` with ``wq_fe_install_ready`` (combinational in the write queue from its own registered
-  fill state). The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
+- Cycle 1. ``fe_wq_install`` with ``wq_fe_install_ready``, a flop of the write queue that is low only in a fill
+  merge cycle. The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
   behind every older B at this handshake.
 - A partial entry requests its fill read from the read queue at once, through one of the four internal read-queue
   indexes 60 to 63. Fills are ordinary reads to the scheduler and issue in either direction.
-- The fill returns on ``dec_out`` with a fill tag and merges under the inverse of the byte mask as it stands then. A
-  fill takes the write data buffer's write port ahead of host installs, which stall for that cycle.
+- The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
+  under the inverse of the byte mask as it stands then, taking the write data buffer's write port. Host installs
+  stall for that cycle, and because the stall is known a cycle ahead, install ready comes from a flop.
 - The WR is picked, issued, and its data is read from the write data buffer three cycles before launch
   (``phy_wq_wdb_rd``), encoded in two stages and launched at CWL.
+
+After a fatal PHY error the write queue takes no lock, loads no fill request and offers no WR candidate. An entry
+whose WR was issued before the error still has its data read and leaves as usual. Every other entry gives up its
+fill as if the fill had been aborted, waits for an outstanding fill to return or be aborted by the read queue, and
+then leaves through the free pick once no read waits to be forwarded from it. Its release event returns the
+partition's credit, so writes keep being accepted one per cycle while the entries drain. Reads that match an entry
+are forwarded with the error.
 
 Ordering decisions
 ------------------
@@ -72,8 +80,11 @@ We added four decisions that the rules leave open:
 - An entry's WR is held while a read of the same line that was looked up before the entry was allocated has not
   sent its RD. A 64 x 64 wait matrix is set at allocation and cleared column by column by RD issue events. Without it
   a read that went to the DRAM could return newer data than a later same-ID read forwarded from the entry.
-- A read that matches an entry on which an older read still waits also waits, and the waiting reads of one entry
-  are forwarded oldest first.
+- A read that matches an entry on which an older read still waits is forwarded at once, and the waiting reads of
+  one entry are forwarded oldest first. The older read sends its RD before the entry's WR, so it returns the line
+  without the entry and the younger read returns it with the entry, which the outcome rules allow. Both ordering
+  models explore without error with ``FWD_WAITS_FOR_PENDING`` false, and holding the forward would only add a
+  per-entry pending check to the forward pick.
 - A read waiting on an entry whose predecessor's WR has not been sent forces the scheduler into write mode
   (``wq_sched_force_write``), so such a read can never starve behind read traffic.
 
@@ -115,14 +126,27 @@ queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank
 column and ACT candidates. A blocked bank may still take a scheduler PRE.
 
 The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
-32 x 480 RAM per rank behind ``qdc_ram_1r1w``. A rank issues at most one ACT per cycle, because tRRD_S is at least 8,
-so each RAM takes one read-compare-write per cycle with no event queue. The ACT's word is read in the cycle after the
-ACT shows on ``tc_issue``, compared and updated in the next, and written back. A bank's word is cleared lazily: an
-RFM sets a per-bank cleared flag, and the next ACT of the bank reads the word as empty. The tracker drives a
-registered ``rh_rfm_pending[63:0]``, which is set when a count reaches RH_THRESHOLD and cleared when the RFM that
-covers the bank issues. The scheduler and the refresh unit both see it. The last ACT that can issue without seeing
-the pending bit shows on ``tc_issue`` at most five cycles after the ACT that set it, which is why tRC must exceed 48
-DRAM clocks.
+32 x 480 RAM per rank behind ``qdc_ram_1r1w`` (``qdc_rh_table``, one per rank). A rank issues at most one ACT per
+cycle, because tRRD_S is at least 8, so each RAM takes one read-compare-write per cycle with no event queue. The
+pipeline has three cycles:
+
+- Cycle 0. The ACT shows on ``tc_issue`` and its bank's word is addressed. The bank's cleared flag is sampled.
+- Cycle 1. The word arrives. Each entry compares its row, and a registered choice of entry is made: the match, or
+  else the lowest-numbered smallest count, found from all 120 pairwise count comparisons at once.
+- Cycle 2. The chosen count is incremented and written back under a one-entry write mask, and the pending bit is
+  set when the count before the increment is at least RH_THRESHOLD - 1.
+
+A bank's word is cleared lazily. An RFM sets a per-bank cleared flag, the next ACT of the bank reads the word as
+empty, and its write-back covers the whole word and takes the flag down. An RFM that covers a bank with an update in
+cycle 1 or 2 drops that update, so the old counts never return. Two ACTs to one bank less than three cycles apart
+would read a stale word, which tRC rules out. The tracker keeps RH_THRESHOLD - 1 in a register of its own, so a new
+threshold takes effect one cycle after it reaches the core.
+
+The tracker drives a registered ``rh_ref_rfm_pending[63:0]``, which is set by the write-back that brings a count to
+RH_THRESHOLD and cleared when the RFM that covers the bank issues. The scheduler and the refresh unit both see it,
+without a further register. The pending bit shows in the third cycle after the ACT, and the scheduler needs three
+more cycles from its candidates to ``tc_issue``, so the last ACT that can issue without seeing the bit shows on
+``tc_issue`` at most five cycles after the ACT that set it. This is why tRC must exceed 48 DRAM clocks.
 
 Partition accounting
 --------------------

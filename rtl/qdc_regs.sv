@@ -161,6 +161,9 @@ module qdc_regs
   localparam int unsigned CL_MAX = 80;
   localparam int unsigned CWL_MIN = 32;
   localparam int unsigned CWL_MAX = 72;
+  localparam int unsigned RH_THRESHOLD_W = 16;
+  localparam int unsigned RH_THRESHOLD_MIN = 1;
+  localparam int unsigned RH_THRESHOLD_MAX = 16383;
   localparam int unsigned RESERVE_SUM_MAX = RQ_HOST;
   localparam int unsigned RESERVE_SUM_W = $clog2(NUM_PART * 64);
   localparam int unsigned PART_IDX_LSB = 2;
@@ -358,9 +361,11 @@ module qdc_regs
   logic                       wr_part_commit;
   logic                       wr_part_cfg;
   tim_cas_reg_t               wdata_cas;
+  logic [RH_THRESHOLD_W-1:0] wdata_threshold;
   // Reserved bits of the write data are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   addr_map_reg_t              wdata_map;
+  sched_wm_reg_t              wdata_wm;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign is_part_cfg = (apb_regs_addr[APB_ADDR_W-1:PART_IDX_LSB+PART_W] ==
@@ -368,7 +373,9 @@ module qdc_regs
                        (apb_regs_addr[PART_IDX_LSB-1:0] == '0);
   assign part_index = apb_regs_addr[PART_IDX_LSB+:PART_W];
   assign wdata_cas = tim_cas_reg_t'(apb_regs_wdata);
+  assign wdata_threshold = apb_regs_wdata[RH_THRESHOLD_W-1:0];
   assign wdata_map = addr_map_reg_t'(apb_regs_wdata);
+  assign wdata_wm = sched_wm_reg_t'(apb_regs_wdata);
 
   always_comb begin
     mapped    = 1'b1;
@@ -393,6 +400,13 @@ module qdc_regs
                     (wdata_cas.cwl < TCK_W'(CWL_MIN)) || (wdata_cas.cwl > TCK_W'(CWL_MAX));
     end else if (apb_regs_addr == REG_ADDR_MAP) begin
       value_error = (wdata_map.row_bits < 5'(ROW_BITS_MIN)) || (wdata_map.row_bits > 5'(ROW_W));
+    end else if (apb_regs_addr == REG_RH_CFG) begin
+      value_error = (wdata_threshold < RH_THRESHOLD_W'(RH_THRESHOLD_MIN)) ||
+                    (wdata_threshold > RH_THRESHOLD_W'(RH_THRESHOLD_MAX));
+    end else if (apb_regs_addr == REG_SCHED_WM) begin
+      value_error = (wdata_wm.wm_high == '0) || (wdata_wm.wm_high > QCOUNT_W'(WQ_HOST)) ||
+                    (wdata_wm.wm_low >= wdata_wm.wm_high) ||
+                    (wdata_wm.min_wr_batch > wdata_wm.wm_high - wdata_wm.wm_low);
     end
   end
 
@@ -445,7 +459,6 @@ module qdc_regs
   tim_rfc_reg_t wdata_rfc;
   tim_refi_reg_t wdata_refi;
   hash_reg_t wdata_hash;
-  sched_wm_reg_t wdata_wm;
   sched_page_reg_t wdata_page;
   ref_cfg_reg_t wdata_ref;
   rh_cfg_reg_t wdata_rh;
@@ -461,7 +474,6 @@ module qdc_regs
   assign wdata_rfc = tim_rfc_reg_t'(apb_regs_wdata);
   assign wdata_refi = tim_refi_reg_t'(apb_regs_wdata);
   assign wdata_hash = hash_reg_t'(apb_regs_wdata);
-  assign wdata_wm = sched_wm_reg_t'(apb_regs_wdata);
   assign wdata_page = sched_page_reg_t'(apb_regs_wdata);
   assign wdata_ref = ref_cfg_reg_t'(apb_regs_wdata);
   assign wdata_rh = rh_cfg_reg_t'(apb_regs_wdata);

@@ -137,6 +137,17 @@ CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
 WINDOW_LEN_RANGE = (256, 1_048_575)
 ACT_WINDOW_RANGE = (16, 1_048_575)
+RH_THRESHOLD_RANGE = (1, 16383)
+WM_HIGH_RANGE = (1, 63)  # the write side's host entries
+
+
+def sched_wm_legal(data):
+    """WM_HIGH in range, WM_LOW below it, MIN_WR_BATCH at most the batch length."""
+    high = data & 0x7F
+    low = (data >> 8) & 0x7F
+    batch = (data >> 16) & 0x7F
+    return WM_HIGH_RANGE[0] <= high <= WM_HIGH_RANGE[1] and low < high and batch <= high - low
+
 
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
@@ -215,6 +226,8 @@ class RegModel:
         reg = BY_OFFSET.get(offset)
         if reg is None or strb != 0xF or reg.access == "RO":
             return True
+        if reg.name == "SCHED_WM" and not sched_wm_legal(data):
+            return True
         if reg.access == "RWL":
             if self.enabled:
                 return True
@@ -230,6 +243,8 @@ class RegModel:
         if reg.name == "ACCT_WINDOW" and not WINDOW_LEN_RANGE[0] <= data & 0xFFFFF <= WINDOW_LEN_RANGE[1]:
             return True
         if reg.name == "ACCT_ACT_WINDOW" and not ACT_WINDOW_RANGE[0] <= data & 0xFFFFF <= ACT_WINDOW_RANGE[1]:
+            return True
+        if reg.name == "RH_CFG" and not RH_THRESHOLD_RANGE[0] <= data & 0xFFFF <= RH_THRESHOLD_RANGE[1]:
             return True
         if reg.access == "W1C":
             self.int_status &= ~data & reg.mask
