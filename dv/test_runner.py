@@ -36,6 +36,20 @@ TESTS = {
         "test_throughput_sequential_read",
         "test_throughput_read_write",
     ],
+    "test_partition": [
+        "test_fairness_conflict_on_weight_4",
+        "test_fairness_conflict_on_weight_1",
+        "test_isolation_same_bank_refresh",
+        "test_isolation_all_bank_refresh",
+        "test_floor",
+        "test_ceiling_beside_normal_partition",
+        "test_reconfigure_at_ceiling",
+        "test_act_limit",
+        "test_reserve_raised_under_full_occupancy",
+        "test_capped_writer_does_not_hold_write_mode",
+        "test_write_miss_precharge_beside_read_hits",
+        "test_floor_reads_beside_write_stream",
+    ],
     "test_frontend": [
         "test_held_read",
         "test_held_write",
@@ -47,7 +61,14 @@ TESTS = {
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_fairness_conflict_on_weight_4":
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.34, 0.29, 0.22, 0.14",
+    "test_fairness_conflict_on_weight_1":
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.36, 0.32, 0.21, 0.10",
+    "test_isolation_same_bank_refresh":
+        "same-bank refresh is not built, so the 10% reader's p99 latency under load is over three times idle",
+}
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
 
