@@ -20,7 +20,9 @@ UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/queues/test_queues.py \
 	dv/unit/regs/test_regs.py::test_regs_unit \
 	dv/unit/regs/test_ram.py::test_ram_unit \
-	dv/unit/tracker_smoke/test_tracker_smoke.py
+	dv/unit/tracker_smoke/test_tracker_smoke.py \
+	dv/unit/acct_smoke/test_part_acct_smoke.py \
+	dv/unit/acct/test_acct.py
 
 test-unit:
 	$(PYTHON) -m pytest -q -p no:cacheprovider $(UNIT_TESTS)
