@@ -19,7 +19,8 @@ UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/ecc/test_runner.py \
 	dv/unit/queues/test_queues.py \
 	dv/unit/regs/test_regs.py::test_regs_unit \
-	dv/unit/regs/test_ram.py::test_ram_unit
+	dv/unit/regs/test_ram.py::test_ram_unit \
+	dv/unit/timing/test_timing.py
 
 test-unit:
 	$(PYTHON) -m pytest -q -p no:cacheprovider $(UNIT_TESTS)

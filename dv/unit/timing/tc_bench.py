@@ -39,8 +39,6 @@ class Bench:
         self.checked_slots = 0
         self.waive_rank_hold = False
         self.last_placed = []
-        self.lenient = bool(os.environ.get('TIMING_LENIENT'))
-        self.mismatches = []
         self.picks = {}
         self.placed = []
 
@@ -114,6 +112,9 @@ class Bench:
         history = [cmd for cmd in self.issued if cmd.bank in banks or cmd.code in MAINT_COMMANDS]
         history = "\n".join(f"  {cmd}" for cmd in history[-24:])
         recent = "\n".join(f"  {cmd}" for cmd in self.issued[-12:])
+        if os.environ.get("TIMING_TRACE"):
+            with open(os.environ["TIMING_TRACE"], "w") as handle:
+                handle.write("\n".join(str(cmd) for cmd in self.issued) + "\n")
         raise CheckError(f"cycle {self.cycle}: {message}\ntiming: {self.timing}\npicks of the cycle:\n{picks}\n"
                          f"issued earlier in the cycle:\n{placed}\nlast commands:\n{recent}\n"
                          f"last commands of the picked banks and maintenance:\n{history}")
@@ -153,7 +154,6 @@ class Bench:
     def _check_cycle(self, lanes, picks, gate):
         cycle = self.cycle
         placed = []
-        self.previous_picks = self.picks
         self.last_placed = self.placed
         self.picks = picks
         self.placed = placed
@@ -183,12 +183,6 @@ class Bench:
                     # known issue: maintenance waits one cycle after any command of its rank
                     self.stats["maintenance held after a command of its rank"] = \
                         self.stats.get("maintenance held after a command of its rank", 0) + 1
-                elif seen != expected and self.lenient:
-                    detail = [(index, self.model.banks[index]) for index in self.model.covered(cmd)
-                              if self.model.banks[index].act > 8 * cycle - 300 or self.model.banks[index].open]
-                    self.mismatches.append(f"cycle {cycle} lane {lane} {cmd}: expected {expected}, seen {seen} "
-                                           f"first {self.maint_since} rank {self.model.ranks[cmd.rank].pres[-3:]} "
-                                           f"\n   picks {self.picks}\n   previous {self.previous_picks}\n   last issued {[str(c) for c in self.issued[-4:]]}")
                 elif seen != expected:
                     cmd.clock = bus.SLOTS * cycle + (seen if seen is not None else expected)
                     why = self.model.violations(cmd, cmd.clock, placed)

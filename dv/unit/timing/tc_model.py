@@ -234,11 +234,13 @@ class TimingModel:
                     if clock - other < t.t_rtw:
                         bad.append("tRTW")
                 start = clock + t.cwl
+            # bursts follow their commands in command order, and never overlap
             for other_start, other_end, other_rank in self.bursts:
                 gap = t.t_rtrs if other_rank != cmd.rank else 0
-                if not (start >= other_end + gap or other_start >= start + BURST_CLOCKS + gap):
-                    bad.append("tRTRS" if gap and not (start < other_end or other_start < start + BURST_CLOCKS)
-                               else "data bus overlap")
+                if start < other_end:
+                    bad.append("data bus order" if start < other_start else "data bus overlap")
+                elif start < other_end + gap:
+                    bad.append("tRTRS")
         return bad
 
     def earliest_slot(self, cmd, cycle, extras=()):
