@@ -231,6 +231,14 @@ class Bench:
             self._fail(f"lane {lane} fields (seen, expected): {wrong}")
 
     def _check_bank_state(self, states):
+        # A set flag promises that the bank's own rules allow the command at slot 0 for a pick presented
+        # in the next cycle, which shows a cycle later. The flag is registered, so it is held against the
+        # commands shown up to this cycle.
+        clock = bus.SLOTS * (self.cycle + 2)
+        for index, state in enumerate(states):
+            for flag, code in (("act_ok", CMD_ACT), ("pre_ok", CMD_PRE), ("rd_ok", CMD_RD), ("wr_ok", CMD_WR)):
+                if state[flag] and not self.model.bank_allows(index, code, clock):
+                    self._fail(f"bank {index} shows {flag} but its rules refuse {bus.CMD_NAMES[code]} at clock {clock}")
         for index, state in enumerate(states):
             bank = self.model.banks[index]
             if state["open"] != int(bank.open):

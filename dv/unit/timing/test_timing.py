@@ -28,15 +28,11 @@ TOP = "qdc_timing_tb"
 KNOWN_ISSUES = {
     "test_maintenance_right_after_rank_command":
         "a maintenance command waits one cycle after any command of its rank, although the rules allow it at once",
+    "test_refresh_after_trp_before_trc":
+        "REFab and RFMab wait for ACT + tRC of every bank, not only for tRP after its precharge",
     "test_read_ap_inside_write_recovery":
         "an RD with auto-precharge is issued although its precharge at max(RD + tRTP, ACT + tRAS) breaks write "
         "recovery of an earlier WR",
-    "test_random_timing_seed11":
-        "an RFMab after a PREab goes out one clock after PREab + tRP with random timing values, cause not isolated",
-    "test_random_timing_seed13":
-        "a REFab after a PREab goes out a cycle after PREab + tRP with random timing values, cause not isolated",
-    "test_random_timing_seed14":
-        "an RFMab after a PREab goes out a cycle after PREab + tRP with random timing values, cause not isolated",
 }
 
 

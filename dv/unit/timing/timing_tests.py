@@ -82,6 +82,8 @@ test_random_timing_seed11 = random_timing_test(11)
 test_random_timing_seed12 = random_timing_test(12)
 test_random_timing_seed13 = random_timing_test(13)
 test_random_timing_seed14 = random_timing_test(14)
+test_random_timing_seed15 = random_timing_test(15)
+test_random_timing_seed16 = random_timing_test(16)
 
 
 # DIRECTED CASES AT EACH RULE'S BOUND
@@ -289,6 +291,18 @@ async def test_maintenance_right_after_rank_command(dut):
     bench.request(CMD_PRESB, 0, ba=1)
     issued = await bench.step()
     assert any(cmd.code == CMD_PRESB for cmd in issued), "PREsb held a cycle"
+
+
+@cocotb.test()
+async def test_refresh_after_trp_before_trc(dut):
+    """REFab needs its banks closed for tRP only, so it may come before ACT + tRC when tRC > tRAS + tRP."""
+    bench = await bench_for(dut, t_ras=40, t_rp=20, t_rc=100)
+    opened = await until(bench, CMD_ACT, rows=[act(B0)])
+    closed = await until(bench, CMD_PRE, rows=[pre(B0)])
+    assert closed.clock == opened.clock + 40, f"{opened} then {closed}"
+    await idle(bench, 1)
+    refresh = await maintenance(bench, CMD_REFAB, 0)
+    assert refresh.clock == closed.clock + 20, f"{closed} then {refresh}, ACT + tRC at {opened.clock + 100}"
 
 
 @cocotb.test()
