@@ -30,6 +30,9 @@ KNOWN_ISSUES = {
         "a maintenance command waits one cycle after any command of its rank, although the rules allow it at once",
     "test_refresh_after_trp_before_trc":
         "REFab and RFMab wait for ACT + tRC of every bank, not only for tRP after its precharge",
+    "test_maintenance_pre":
+        "a PRE requested on the maintenance port goes out on lane 3, which the specification keeps for PREab, PREsb, "
+        "REF and RFM",
     "test_read_ap_inside_write_recovery":
         "an RD with auto-precharge is issued although its precharge at max(RD + tRTP, ACT + tRAS) breaks write "
         "recovery of an earlier WR",

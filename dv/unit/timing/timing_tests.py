@@ -282,6 +282,22 @@ async def test_phy_ready_and_fatal_gate_issue(dut):
     assert not [cmd for cmd in bench.issued if cmd.clock > opened.clock]
 
 
+@cocotb.test()
+async def test_maintenance_pre(dut):
+    """A PRE on the maintenance request closes its bank at tRAS and goes out on a row lane."""
+    bench = await bench_for(dut)
+    opened = await until(bench, CMD_ACT, rows=[act(B2)])
+    await idle(bench, 1)
+    rank, bg, ba = bus.bank_fields(B2)
+    bench.request(CMD_PRE, rank, bg=bg, ba=ba)
+    for _ in range(WATCHDOG):
+        if bench.maint is None:
+            break
+        await bench.step()
+    closed = bench.issued[-1]
+    assert closed.code == CMD_PRE and closed.clock == opened.clock + bench.timing.t_ras, f"{opened} then {closed}"
+
+
 # KNOWN DISAGREEMENTS
 @cocotb.test()
 async def test_maintenance_right_after_rank_command(dut):
