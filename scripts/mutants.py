@@ -213,7 +213,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=900)
-    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    # Each mutant builds its own simulator, so at most four build at once.
+    run_parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 2))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

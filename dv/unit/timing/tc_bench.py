@@ -22,10 +22,9 @@ class Bench:
     the next cycle, at clock 8 * (that cycle) + slot, together with the bank state they produce.
     """
 
-    def __init__(self, dut, timing, seed=1):
+    def __init__(self, dut, timing):
         self.dut = dut
         self.timing = timing
-        self.rng = random.Random(seed)
         self.model = TimingModel(timing)
         self.cycle = 0
         self.enabled = False
@@ -355,7 +354,7 @@ class Traffic:
 
 
 async def run_traffic(dut, timing, seed, cycles, **options):
-    bench = Bench(dut, timing, seed)
+    bench = Bench(dut, timing)
     await bench.start()
     bench.waive_rank_hold = True
     traffic = Traffic(bench, seed, **options)
