@@ -97,18 +97,19 @@ R1 = bus.bank_index(1, 1, 0)  # other rank
 @cocotb.test()
 async def test_slot7_and_next_slot0(dut):
     """An ACT at slot 7 holds slot 0 of the next cycle, and a one-clock PRE at slot 7 does not."""
-    bench = await bench_for(dut, t_rrd_s=15, t_rrd_l=15)
+    bench = await bench_for(dut, t_rrd_s=15, t_rrd_l=15, t_ras=23)
     first = await until(bench, CMD_ACT, rows=[act(B0)])
     second = await until(bench, CMD_ACT, rows=[act(B2)])
     assert second.clock == first.clock + 15 and second.clock % 8 == 7, f"{first} then {second}"
-    await bench.step(rows=[act(R1)])
-    shown = bench.issued[-1]
-    assert shown.code == CMD_ACT and shown.clock == second.clock + 2, f"ACT after slot 7: {shown}"
-    await idle(bench, 20)
-    # one-clock PRE at slot 7, then an ACT of the other rank takes slot 0
-    bench.timing.t_ppd = 2
-    prex = await until(bench, CMD_PRE, rows=[pre(B0)])
-    assert prex.clock >= first.clock + bench.timing.t_ras
+    (third,) = await bench.step(rows=[act(R1)])
+    assert third.clock == second.clock + 2, f"ACT after an ACT at slot 7: {third}"
+
+    await idle(bench, 30)
+    opened = await until(bench, CMD_ACT, rows=[act(B1)])
+    closed = await until(bench, CMD_PRE, rows=[pre(B1)])
+    assert closed.clock == opened.clock + 23 and closed.clock % 8 == 7, f"{opened} then {closed}"
+    (fourth,) = await bench.step(rows=[act(bus.bank_index(1, 6, 2))])
+    assert fourth.clock == closed.clock + 1, f"ACT after a PRE at slot 7: {fourth}"
 
 
 @cocotb.test()
