@@ -254,8 +254,11 @@ class Traffic:
         [CMD_PRESB, CMD_RFMSB], [CMD_PRESB],
     ]
 
-    def __init__(self, bench, seed, ready_low=0.1, bogus=0.03, maint_rate=0.02, working_set=12):
+    def __init__(self, bench, seed, ready_low=0.1, bogus=0.03, maint_rate=0.02, working_set=12, stale=False):
         self.bench = bench
+        self.stale = stale
+        self.view = None
+        self.previous = [None]
         self.rng = random.Random(seed)
         self.ready_low = ready_low
         self.bogus = bogus
@@ -300,6 +303,17 @@ class Traffic:
         model = bench.model
         rng = self.rng
         self._maintenance()
+        # the scheduler picks from state a cycle old and masks the banks of its previous picks
+        now = [(bank.open, bank.row) for bank in model.banks]
+        view = self.view if self.stale and self.view else now
+        self.view = now
+        masked_row = set()
+        masked_col = set()
+        if self.stale:
+            masked_row = {pick["bank"] for pick in self.previous if pick}
+            masked_col = {pick["bank"] for pick in self.previous[1:] if pick}
+            if self.previous[0] and self.previous[0]["ap"]:
+                masked_col.add(self.previous[0]["bank"])
         fenced = set(self.program_banks)
         if self.program_rank is not None and rng.random() < 0.8:
             fenced |= {bank for bank in range(bus.NUM_BANK) if bank >> 5 == self.program_rank}
@@ -308,12 +322,12 @@ class Traffic:
         if rng.random() < 0.05:
             self.write_mode = not self.write_mode
         col = None
-        open_banks = [bank for bank in range(bus.NUM_BANK) if model.banks[bank].open and bank not in fenced]
+        open_banks = [bank for bank in range(bus.NUM_BANK) if view[bank][0] and bank not in fenced | masked_col]
         if rng.random() < 0.8:
             bogus = rng.random() < self.bogus
             bank = self._bank(list(range(bus.NUM_BANK)) if bogus else open_banks)
             if bank is not None:
-                row = model.banks[bank].row if not bogus else rng.randrange(1 << 16)
+                row = view[bank][1] if not bogus else rng.randrange(1 << 16)
                 ap = int(rng.random() < 0.15)
                 if ap and not self.write_mode and not bogus and self.avoid_read_ap_after_write:
                     # known issue: an RD with auto-precharge that closes inside write recovery
@@ -323,8 +337,8 @@ class Traffic:
                            part=rng.randrange(16), tag=rng.randrange(256))
 
         # row picks
-        closed = [bank for bank in range(bus.NUM_BANK) if not model.banks[bank].open and bank not in fenced]
-        opened = [bank for bank in range(bus.NUM_BANK) if model.banks[bank].open]
+        closed = [bank for bank in range(bus.NUM_BANK) if not view[bank][0] and bank not in fenced | masked_col]
+        opened = [bank for bank in range(bus.NUM_BANK) if view[bank][0] and bank not in masked_row]
         if col is not None and rng.random() < 0.95:
             closed = [bank for bank in closed if bank != col["bank"]]
             opened = [bank for bank in opened if bank != col["bank"]]
@@ -348,8 +362,9 @@ class Traffic:
                 if bank is None:
                     continue
                 rows.append(dict(valid=1, pre=1, write=rng.randrange(2), idx=rng.randrange(64), bank=bank,
-                                 row=model.banks[bank].row, part=rng.randrange(16), charged=rng.randrange(2)))
+                                 row=view[bank][1], part=rng.randrange(16), charged=rng.randrange(2)))
         ready = int(rng.random() >= self.ready_low)
+        self.previous = [col] + rows
         return col, rows, ready
 
 

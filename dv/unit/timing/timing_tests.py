@@ -67,6 +67,13 @@ async def test_random_reset_timing(dut):
     dut._log.info(f"issued {bench.stats}, {bench.checked_slots} slots checked")
 
 
+@cocotb.test()
+async def test_random_scheduler_view(dut):
+    """Random picks drawn, as the scheduler draws them, from bank state a cycle old."""
+    bench = await run_traffic(dut, Timing(), seed=2, cycles=3000, stale=True)
+    dut._log.info(f"issued {bench.stats}, {bench.checked_slots} slots checked")
+
+
 def random_timing_test(seed):
     async def body(dut):
         timing = random_timing(random.Random(seed))
