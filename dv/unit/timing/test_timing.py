@@ -1,6 +1,7 @@
 import os
 from pathlib import Path
 
+import cocotb_tools.runner
 import pytest
 from cocotb_tools.runner import get_results, get_runner
 
@@ -23,6 +24,9 @@ SOURCES = [
 ]
 
 TOP = "qdc_timing_tb"
+
+# Two compile jobs, so that several mutant builds can share the machine.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
