@@ -1,4 +1,3 @@
-import random
 from dataclasses import dataclass, field, fields, replace
 
 import tc_bus as bus
