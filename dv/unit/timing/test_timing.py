@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 HERE = Path(__file__).resolve().parent
 REPO = HERE.parents[2]
 RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")) / "unit_timing"
+BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve() / "unit_timing"
 
 SOURCES = [
     RTL / "qdc_pkg.sv",
