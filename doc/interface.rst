@@ -343,8 +343,9 @@ Per bank:
 
 - ACT to RD or WR at least tRCD. ACT to PRE at least tRAS. ACT to ACT at least tRC. PRE to ACT at least tRP.
 - RD to PRE at least tRTP. WR to PRE at least CWL + 8 + tWR.
-- RD with auto-precharge precharges at max(RD + tRTP, ACT + tRAS). WR with auto-precharge precharges at
-  max(WR + CWL + 8 + tWR, ACT + tRAS). The next ACT to the bank follows at least tRP later.
+- RD with auto-precharge precharges at max(RD + tRTP, ACT + tRAS, W + CWL + 8 + tWR), where W is the last WR to the
+  open row, if any. WR with auto-precharge precharges at max(WR + CWL + 8 + tWR, ACT + tRAS). The next ACT to the
+  bank follows at least tRP later.
 - RD and WR go only to an open bank and name its open row. ACT goes only to a closed bank.
 
 Per rank:

@@ -162,8 +162,8 @@ Decisions the models forced
 - A read that matches an entry holding older pending reads in its wait row does not wait for them. Neither model
   needs the wait for ordering (with ``FWD_WAITS_FOR_PENDING`` false the message model explores 1,648,556 states and
   the cycle model 238,476, both without error), because the older read goes to the DRAM before the entry's WR
-  anyway. The write queue therefore forwards at once. Both models still default the switch to true, so the runs
-  with it false are the ones that cover the design. The oldest-first forward is needed.
+  anyway. The write queue therefore forwards at once, and both models default the switch to false, as built.
+  The oldest-first forward is needed.
 - Poison is per line. A poisoned line in the DRAM makes the fill of every later partial write uncorrectable, so the
   line returns SLVERR until one write, or writes merged into one entry, covers every byte. Two partial writes in
   separate entries that together cover the line leave it poisoned.

@@ -219,8 +219,6 @@ class TimingModel:
                 bad.append("column command to a row that is not open")
             if clock - bank.act < t.t_rcd:
                 bad.append("tRCD")
-            if cmd.code == CMD_RD and cmd.ap and max(clock + t.t_rtp, bank.act + t.t_ras) - bank.wr < t.write_recovery:
-                bad.append("tWR at the auto-precharge")
             if cmd.code == CMD_RD:
                 for other, bg in rank.rds:
                     if clock - other < (t.t_ccd_l if bg == cmd.bg else t.t_ccd_s):
@@ -307,7 +305,8 @@ class TimingModel:
             self.bursts = (self.bursts + [(start, start + BURST_CLOCKS, cmd.rank)])[-HISTORY:]
             if cmd.ap:
                 if cmd.code == CMD_RD:
-                    precharge = max(clock + t.t_rtp, bank.act + t.t_ras)
+                    # the device holds a read's auto-precharge until write recovery of the row's last WR ends
+                    precharge = max(clock + t.t_rtp, bank.act + t.t_ras, bank.wr + t.write_recovery)
                 else:
                     precharge = max(clock + t.write_recovery, bank.act + t.t_ras)
                 bank.open = False

@@ -37,9 +37,6 @@ KNOWN_ISSUES = {
     "test_maintenance_pre":
         "a PRE requested on the maintenance port goes out on lane 3, which the specification keeps for PREab, PREsb, "
         "REF and RFM",
-    "test_read_ap_inside_write_recovery":
-        "an RD with auto-precharge is issued although its precharge at max(RD + tRTP, ACT + tRAS) breaks write "
-        "recovery of an earlier WR",
 }
 
 

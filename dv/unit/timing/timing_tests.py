@@ -331,11 +331,15 @@ async def test_refresh_after_trp_before_trc(dut):
 
 @cocotb.test()
 async def test_read_ap_inside_write_recovery(dut):
-    """An RD with auto-precharge waits until its precharge at max(RD + tRTP, ACT + tRAS) meets write recovery."""
+    """An RD with auto-precharge inside write recovery goes out, and its precharge waits for write recovery."""
     bench = await bench_for(dut)
     t = bench.timing
     opened = await until(bench, CMD_ACT, rows=[act(B0)])
     await idle(bench, 12)
     write = await until(bench, CMD_WR, col=col(B0, write=1))
     read = await until(bench, CMD_RD, col=col(B0, ap=1))
-    assert max(read.clock + t.t_rtp, opened.clock + t.t_ras) >= write.clock + t.write_recovery, f"{write} {read}"
+    early = max(read.clock + t.t_rtp, opened.clock + t.t_ras)
+    precharge = max(early, write.clock + t.write_recovery)
+    assert precharge > early, f"{write} {read}: the case does not fall inside write recovery"
+    reopened = await until(bench, CMD_ACT, rows=[act(B0, row=2)])
+    assert reopened.clock >= precharge + t.t_rp, f"{read} then {reopened}, precharge at {precharge}"
