@@ -44,6 +44,16 @@ TESTS = {
         "test_w_before_aw",
         "test_writes_after_phy_fatal",
     ],
+    "test_sched": [
+        "test_hit_streak_cap",
+        "test_forced_write_mode",
+        "test_open_page_idle_timeout",
+        "test_auto_precharge",
+        "test_write_batches",
+        "test_min_write_batch",
+        "test_rh_threshold_two",
+        "test_short_core_reset",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
