@@ -20,6 +20,7 @@ from qdc_tb.device_model import (
 )
 from qdc_tb.env import (
     REG_PART_CFG0,
+    REG_CTRL,
     REG_PART_COMMIT,
     REG_SCHED_PAGE,
     REG_STATUS,
@@ -72,6 +73,33 @@ async def wait_until(env, predicate, limit, what):
     raise AssertionError(f"{what} not seen within {limit} cycles (cycle {env.cycle})")
 
 
+async def apb_write_answer(env, addr, data, limit=2000):
+    """One APB write that returns PSLVERR instead of raising. Sampled at the falling edge, as the APB master does."""
+    dut = env.dut
+    await FallingEdge(dut.pclk)
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 1
+    dut.s_apb_paddr.value = addr
+    dut.s_apb_pwdata.value = data
+    dut.s_apb_pstrb.value = 0xF
+    await RisingEdge(dut.pclk)
+    dut.s_apb_penable.value = 1
+    for _ in range(limit):
+        await FallingEdge(dut.pclk)
+        if value_of(dut.s_apb_pready):
+            pslverr = value_of(dut.s_apb_pslverr)
+            break
+    else:
+        raise AssertionError(f"APB write to {addr:#x} got no PREADY in {limit} cycles")
+    await RisingEdge(dut.pclk)
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_pstrb.value = 0
+    return pslverr
+
+
 # TRACE HELPERS
 
 
@@ -81,20 +109,6 @@ def bank_of(command):
 
 def is_column(command):
     return command.code in (CMD_RD, CMD_WR)
-
-
-def closes_bank(command, bank):
-    """The command precharges the bank: PRE, PREab of its rank, PREsb of its set, or a column command with AP."""
-    rank, bg, ba = bank
-    if command.rank != rank:
-        return False
-    if command.code == CMD_PREAB:
-        return True
-    if command.code == CMD_PRESB:
-        return command.ba == ba
-    if command.code == CMD_PRE or (is_column(command) and command.ap):
-        return (command.bg, command.ba) == (bg, ba)
-    return False
 
 
 def commands_to(env, bank, first_cycle=0):
@@ -167,52 +181,50 @@ async def test_hit_streak_cap(dut):
 
     # Bound on the waiting read. Every older hit and HIT_CAP younger ones at tCCD_L, then tRTP to the PRE, tRP,
     # tRCD, CL and the burst, PHY_RD_LAT, and the request and return pipelines.
-    older_limit = older_count
-    clocks = (older_limit + hit_cap) * t.t_ccd_l + t.t_rtp + t.t_rp + t.t_rcd + t.cl + 8
+    clocks = (older_count + hit_cap) * t.t_ccd_l + t.t_rtp + t.t_rp + t.t_rcd + t.cl + 8
     bound = clocks_to_cycles(clocks) + t.phy_rd_lat + REQUEST_PIPELINE_CYCLES + RETURN_PIPELINE_CYCLES
     await env.wait([waiting], limit=bound + 400)
     latency = waiting.r_cycle - arrived
     await env.wait(hits, limit=2000)
     await env.drain()
 
-    # Column commands to the hot row after the waiting read arrived, up to the first precharge of the bank
-    younger_hits = []
+    # Younger hits in each opening of the hot row, from the waiting read's arrival to the ACT of its own row
+    openings = []
     older_hits = 0
-    closing = None
     for command in commands_to(env, bank, arrived):
-        if closes_bank(command, bank) and not is_column(command):
-            closing = command
-            break
-        if is_column(command) and command.row == hot_row:
-            request = by_col[command.col >> 4]
-            if request.record.cycle > arrived:
-                younger_hits.append(command)
+        if command.code == CMD_ACT:
+            if command.row != hot_row:
+                break
+            openings.append([])
+        elif is_column(command) and command.row == hot_row:
+            if not openings:
+                openings.append([])
+            if by_col[command.col >> 4].record.cycle > arrived:
+                openings[-1].append(command)
             else:
                 older_hits += 1
-            if command.ap:
-                closing = command
-                break
     cocotb.log.info(
-        "waiting read arrived in cycle %d, %d older and %d younger hits before %s, latency %d cycles (bound %d)",
+        "waiting read arrived in cycle %d, %d older hits, younger hits per opening %s, latency %d cycles (bound %d)",
         arrived,
         older_hits,
-        len(younger_hits),
-        closing,
+        [len(opening) for opening in openings],
         latency,
         bound,
     )
-    assert closing is not None, "the bank was never precharged after the waiting read arrived"
-    assert len(younger_hits) <= hit_cap, (
-        f"{len(younger_hits)} column commands to the open row for requests younger than the waiting read before "
-        f"{closing}, HIT_CAP {hit_cap}"
-    )
+    for command in commands_to(env, bank, arrived)[:40]:
+        cocotb.log.info("bank command %s", command)
+    for opening in openings:
+        assert len(opening) <= hit_cap, (
+            f"{len(opening)} column commands to the open row for requests younger than the waiting read, from "
+            f"{opening[0]}, HIT_CAP {hit_cap}"
+        )
     assert latency <= bound, f"waiting read took {latency} cycles, bound {bound}"
 
 
 # FORCED WRITE MODE
 
 
-async def forced_write_case(env, rng, line, stream, squeeze_phy_ready):
+async def forced_write_case(env, rng, line, stream, squeeze):
     """A partial write, a second partial write to the line once the first's WR is under way, then a read of it."""
     config = env.config
     t = config.timing
@@ -226,16 +238,16 @@ async def forced_write_case(env, rng, line, stream, squeeze_phy_ready):
     start_cycle = env.cycle
 
     first = env.write(line_addr(line), first_data, strb=first_strb, wid=0x31, part=3)
-    if squeeze_phy_ready:
-        # Hold phy_ready low from the fill's return, so that a WR picked then is dropped by S2 and stays locked
+    if squeeze is not None:
+        # Pull phy_ready low for two cycles a little after the fill's return. A WR picked just then is dropped by
+        # S2, so its entry stays locked with the WR unsent.
         await wait_until(
             env, lambda: columns_at(env, config, line, CMD_RD, start_cycle), 400, "fill RD of the first write"
         )
         fill = columns_at(env, config, line, CMD_RD, start_cycle)[0]
         due = fill.cycle + (fill.slot + t.cl) // 8 + t.phy_rd_lat
-        low = range(due + 1, due + 16)
-        env.phy_ready_low.update(low)
-        await wait_until(env, lambda: env.cycle >= due + 4, 100, "fill return")
+        env.phy_ready_low.update((due + squeeze, due + squeeze + 1))
+        await wait_until(env, lambda: env.cycle >= due + squeeze, 100, "fill return")
     else:
         await wait_until(
             env,
@@ -264,13 +276,15 @@ async def forced_write_case(env, rng, line, stream, squeeze_phy_ready):
     await env.drain()
 
     wrs = columns_at(env, config, line, CMD_WR, start_cycle)
-    successor_wr_before_read = len(wrs) >= 2 and wrs[1].cycle < read.r_cycle
+    unsent_predecessor = len(wrs) >= 2 and wrs[0].cycle > second.accept_cycle
     cocotb.log.info(
-        "dependent read latency %d cycles (bound %d), %d WRs to the line, second WR before the read's R beat: %s",
+        "phy_ready squeeze %s: dependent read latency %d cycles (bound %d), %d WRs to the line, first WR after the "
+        "second write's handshake: %s",
+        squeeze,
         latency,
         bound,
         len(wrs),
-        successor_wr_before_read,
+        unsent_predecessor,
     )
     assert read.responses == [RESP_OKAY]
     assert read.data == expected, "dependent read did not return both partial writes merged"
@@ -280,7 +294,7 @@ async def forced_write_case(env, rng, line, stream, squeeze_phy_ready):
     await env.cycles(300)
     key = config.decode(line)
     assert env.device.stored_burst(key) == ecc_ref.encode_line(expected), "line in the DRAM lacks a partial write"
-    return latency
+    return unsent_predecessor
 
 
 @cocotb.test()
@@ -294,13 +308,17 @@ async def test_forced_write_mode(dut):
     stream_lines = [config.encode(1, rng.randrange(8), rng.randrange(4), rng.randrange(64), rng.randrange(128))
                     for _ in range(256)]
 
-    for index, squeeze in enumerate((False, True)):
+    # The first case sends the second write once the first's WR is seen. The others sweep a short phy_ready drop
+    # over the cycles in which the first write's WR can be picked.
+    exercised = 0
+    for index, squeeze in enumerate((None, 1, 2, 3, 4, 5, 6)):
         line = config.encode(0, 3, 2, 0x40 + index, 5)
         base = rng.randbytes(64)
         await env.wait([env.write(line_addr(line), base, wid=0x30)])
         await env.cycles(200)
         stream = ReadStream(env, stream_lines, part=0)
-        await forced_write_case(env, rng, line, stream, squeeze)
+        exercised += await forced_write_case(env, rng, line, stream, squeeze)
+    cocotb.log.info("%d cases had the first write's WR still unsent when the second write arrived", exercised)
 
 
 # PAGE POLICY
@@ -500,6 +518,15 @@ async def batching_run(dut, floor_pct):
     occupancy = Occupancy(env, writes, reads, first_cycle)
     lengths = [len(batch) for batch in batches]
     cocotb.log.info("WRs per batch: %s", lengths)
+    for batch in batches[:8]:
+        cocotb.log.info(
+            "batch at cycles %s, writes queued %d to %d at its start, %d to %d at its end",
+            [c.cycle for c in batch],
+            occupancy.writes_at_least(batch[0].cycle),
+            occupancy.writes_at_most(batch[0].cycle),
+            occupancy.writes_at_least(batch[-1].cycle),
+            occupancy.writes_at_most(batch[-1].cycle),
+        )
     assert len(batches) >= 5, f"only {len(batches)} write batches in the run"
     return env, config, batches, occupancy
 
@@ -594,17 +621,28 @@ async def test_rh_threshold_two(dut):
     config = Config(timing=Timing(t_rcd=48, t_refi=QUIET_REFI), auto_precharge=True)
     env = await start(dut, config, enable=False)
 
-    # RH_CFG range and lock
+    # RH_CFG range and lock. A wrong answer is noted and the run goes on to the traffic.
+    problems = []
+
+    async def refused_write(value, when):
+        before = await env.reg_read(REG_RH_CFG)
+        pslverr = await apb_write_answer(env, REG_RH_CFG, value)
+        after = await env.reg_read(REG_RH_CFG)
+        if not pslverr or after != before:
+            problems.append(f"RH_CFG write of {value} {when}: PSLVERR {pslverr}, RH_CFG {before} then {after}")
+
     assert await env.reg_read(REG_RH_CFG) == RH_THRESHOLD_RESET
     for value in (0, 1):
-        await env.reg_write(REG_RH_CFG, value, error=True)
-        assert await env.reg_read(REG_RH_CFG) == RH_THRESHOLD_RESET, f"RH_THRESHOLD {value} was taken"
+        await refused_write(value, "with CTRL.ENABLE low")
     await env.reg_write(REG_RH_CFG, threshold)
     assert await env.reg_read(REG_RH_CFG) == threshold
     await env.enable()
-    await env.reg_write(REG_RH_CFG, threshold + 1, error=True)
-    await env.reg_write(REG_RH_CFG, 1, error=True)
-    assert await env.reg_read(REG_RH_CFG) == threshold, "RH_CFG changed while CTRL.ENABLE was set"
+    await refused_write(threshold + 1, "with CTRL.ENABLE set")
+    await refused_write(1, "with CTRL.ENABLE set")
+    if await env.reg_read(REG_RH_CFG) != threshold:
+        await env.reg_write(REG_CTRL, 0)
+        await env.reg_write(REG_RH_CFG, threshold)
+        await env.enable()
     await env.cycles(REFRESH_SETTLE_CYCLES)
 
     # Reads of one row, one at a time, so that each opens the row again. Bound per read: tRAS, tRP and an RFMsb
@@ -656,6 +694,7 @@ async def test_rh_threshold_two(dut):
                 pending[target] = command.cycle
     cocotb.log.info("%d ACTs and %d mitigations", acts, mitigations)
     assert mitigations >= 4, f"only {mitigations} RFMs for {acts} ACTs at RH_THRESHOLD {threshold}"
+    assert not problems, "; ".join(problems)
 
 
 # CORE RESET
@@ -702,9 +741,15 @@ async def test_short_core_reset(dut):
 
     # Bring-up again
     assert value_of(dut.s_axi_arready) == 0
-    await env.bring_up()
     status = await env.reg_read(REG_STATUS)
-    assert status & STATUS_INIT_DONE
+    cocotb.log.info("STATUS %#x after the burst of the lost read came back", status)
+    await env.bring_up(enable=False)
+    try:
+        await env.enable(init_limit=2000)
+    except AssertionError as error:
+        status = await env.reg_read(REG_STATUS)
+        raise AssertionError(f"{error}, STATUS {status:#x}") from None
+    status = await env.reg_read(REG_STATUS)
     assert not status & STATUS_PHY_FATAL, f"STATUS {status:#x}: PHY_FATAL set by a burst of a read lost in the reset"
     read = env.read(line_addr(line), rid=2)
     await env.wait([read], limit=300)
