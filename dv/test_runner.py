@@ -46,6 +46,7 @@ TESTS = {
     ],
     "test_sched": [
         "test_hit_streak_cap",
+        "test_hit_streak_cap_urgent",
         "test_forced_write_mode",
         "test_open_page_idle_timeout",
         "test_auto_precharge",
@@ -57,7 +58,16 @@ TESTS = {
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_hit_streak_cap_urgent": "8 hits go to a reopened row per opening with HIT_CAP 6 while an older read of another "
+    "row of the bank waits",
+    "test_auto_precharge": "the last of two reads of one row goes without auto-precharge and the idle timeout closes "
+    "the row",
+    "test_write_batches": "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",
+    "test_min_write_batch": "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
+    "test_rh_threshold_two": "RH_CFG takes 1 and takes writes while enabled, and a_no_act_to_pending_bank fires at "
+    "RH_THRESHOLD 2 with tRCD 48",
+}
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
 

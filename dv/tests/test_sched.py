@@ -20,7 +20,6 @@ from qdc_tb.device_model import (
 )
 from qdc_tb.env import (
     REG_PART_CFG0,
-    REG_CTRL,
     REG_PART_COMMIT,
     REG_SCHED_PAGE,
     REG_STATUS,
@@ -157,11 +156,15 @@ class ReadStream:
 # HIT-STREAK CAP
 
 
-@cocotb.test()
-async def test_hit_streak_cap(dut):
+async def hit_streak_run(dut, hot_floor):
     hit_cap = 6
     config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=hit_cap)
-    env = await start(dut, config)
+    env = await start(dut, config, enable=False)
+    if hot_floor:
+        # Partition 1 is urgent throughout, so it stays ahead of partition 2 and only the cap lets the PRE go
+        await env.reg_write(REG_PART_CFG0 + 4, 1 | hot_floor << 4 | 100 << 11 | 255 << 24)
+        await env.reg_write(REG_PART_COMMIT, 1)
+    await env.enable()
     await env.cycles(REFRESH_SETTLE_CYCLES)
     t = config.timing
     bank = (0, 2, 1)
@@ -218,7 +221,21 @@ async def test_hit_streak_cap(dut):
             f"{len(opening)} column commands to the open row for requests younger than the waiting read, from "
             f"{opening[0]}, HIT_CAP {hit_cap}"
         )
+    return latency, bound, sum(len(opening) for opening in openings)
+
+
+@cocotb.test()
+async def test_hit_streak_cap(dut):
+    latency, bound, _ = await hit_streak_run(dut, hot_floor=0)
     assert latency <= bound, f"waiting read took {latency} cycles, bound {bound}"
+
+
+@cocotb.test()
+async def test_hit_streak_cap_urgent(dut):
+    # An urgent partition may reopen its row ahead of the waiting read, so only the cap per opening is checked.
+    # The waiting read is bounded by the watchdog alone.
+    _, _, younger = await hit_streak_run(dut, hot_floor=100)
+    assert younger > 0, "no younger hit was served before the waiting read, so the cap was never reached"
 
 
 # FORCED WRITE MODE
@@ -645,6 +662,7 @@ async def test_rh_threshold_two(dut):
         after = await env.reg_read(REG_RH_CFG)
         if not pslverr or after != before:
             problems.append(f"RH_CFG write of {value} {when}: PSLVERR {pslverr}, RH_CFG {before} then {after}")
+            cocotb.log.warning(problems[-1])
 
     assert await env.reg_read(REG_RH_CFG) == RH_THRESHOLD_RESET
     for value in (0, 1):
@@ -655,9 +673,9 @@ async def test_rh_threshold_two(dut):
     await refused_write(threshold + 1, "with CTRL.ENABLE set")
     await refused_write(1, "with CTRL.ENABLE set")
     if await env.reg_read(REG_RH_CFG) != threshold:
-        await env.reg_write(REG_CTRL, 0)
-        await env.reg_write(REG_RH_CFG, threshold)
-        await env.enable()
+        # The lock did not hold, so the same path puts the threshold back
+        await apb_write_answer(env, REG_RH_CFG, threshold)
+        assert await env.reg_read(REG_RH_CFG) == threshold
     await env.cycles(REFRESH_SETTLE_CYCLES)
 
     # Reads of one row, one at a time, so that each opens the row again. Bound per read: tRAS, tRP and an RFMsb
