@@ -59,8 +59,8 @@ TESTS = {
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_hit_streak_cap_urgent": "8 hits go to a reopened row per opening with HIT_CAP 6 while an older read of another "
-    "row of the bank waits",
+    "test_hit_streak_cap_urgent": "8 hits go to the reopened row per opening with HIT_CAP 6 while an older read "
+    "of another row of the bank waits",
     "test_auto_precharge": "the last of two reads of one row goes without auto-precharge and the idle timeout closes "
     "the row",
     "test_write_batches": "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",

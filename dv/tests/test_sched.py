@@ -688,6 +688,18 @@ async def test_rh_threshold_two(dut):
     line = config.encode(*bank, 0x99, 7)
     data = rng.randbytes(64)
     mark = env.cycle
+
+    async def log_bank_commands():
+        # Logged as they issue, because a bound checker stops the simulation at once
+        seen = len(env.device.trace)
+        while True:
+            await RisingEdge(dut.clk)
+            for command in env.device.trace[seen:]:
+                if bank_of(command)[0] == bank[0] and (bank_of(command) == bank or command.code > CMD_PRE):
+                    cocotb.log.info("command %s", command)
+            seen = len(env.device.trace)
+
+    logger = cocotb.start_soon(log_bank_commands())
     await env.wait([env.write(line_addr(line), data, wid=1)], limit=bound)
     latencies = []
     for index in range(10):
@@ -696,6 +708,7 @@ async def test_rh_threshold_two(dut):
         latencies.append(read.r_cycle - read.record.cycle)
         assert read.data == data
     await env.cycles(100)
+    logger.cancel()
     cocotb.log.info("read latencies %s, bound %d", latencies, bound)
 
     # Replay the trace through the table: no ACT or column command to a pending bank from the sixth cycle after
