@@ -9,8 +9,6 @@ from qdc_tb import ecc_ref
 from qdc_tb.device_model import (
     CMD_ACT,
     CMD_PRE,
-    CMD_PREAB,
-    CMD_PRESB,
     CMD_RD,
     CMD_RFMAB,
     CMD_RFMSB,
@@ -23,7 +21,6 @@ from qdc_tb.env import (
     REG_PART_COMMIT,
     REG_SCHED_PAGE,
     REG_STATUS,
-    STATUS_INIT_DONE,
     STATUS_PHY_FATAL,
     Config,
     TopEnv,
@@ -773,12 +770,12 @@ async def test_short_core_reset(dut):
     await env.cycles(300)
     assert env.device.stored_burst(config.decode(line)) == ecc_ref.encode_line(data)
 
-    # One read in flight, and the reset two cycles after its RD
+    # One read in flight, and the reset three cycles after its RD, so its burst comes back after the reset
     mark = env.cycle
     env.read(line_addr(line), rid=2)
     await wait_until(env, lambda: columns_at(env, config, line, CMD_RD, mark), 200, "RD of the read")
     rd = columns_at(env, config, line, CMD_RD, mark)[0]
-    await wait_until(env, lambda: env.cycle >= rd.cycle + 3, 10, "two cycles after the RD")
+    await wait_until(env, lambda: env.cycle >= rd.cycle + 3, 10, "three cycles after the RD")
     due = await short_core_reset(env)
     assert due, "the read's burst was not in flight at the reset"
     cocotb.log.info("RD in cycle %d, reset in cycle %d, burst due in cycle %d", rd.cycle, env.cycle, due[0][0])
@@ -789,6 +786,7 @@ async def test_short_core_reset(dut):
     assert value_of(dut.s_axi_arready) == 0
     status = await env.reg_read(REG_STATUS)
     cocotb.log.info("STATUS %#x after the burst of the lost read came back", status)
+    assert not status & STATUS_PHY_FATAL, f"STATUS {status:#x}: the burst of a read lost in the reset was fatal"
     await env.bring_up(enable=False)
     try:
         await env.enable(init_limit=2000)
