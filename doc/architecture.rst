@@ -112,7 +112,28 @@ between -PULLIN_MAX and POSTPONE_MAX + 1. One refresh is owed at the start.
 
 The refresh unit finds idle ranks and sets from a registered per-bank vector of queued requests, built from the
 queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank, which the scheduler ANDs into its
-column and ACT candidates. A blocked bank may still take a scheduler PRE.
+column and ACT candidates. A blocked bank may still take a scheduler PRE. The top level ORs the tracker's pending
+bits into that vector with no register between, so an RFM-pending bank loses its candidates in the cycle its bit
+rises.
+
+Each rank or set keeps its own tREFI phase. Unit {rank, ba} starts its first interval (4 x rank + ba) x tREFI / 32
+late, so in same-bank mode the eight sets fall due one after another, and in all-bank mode rank 1 runs an eighth of
+tREFI behind rank 0. A late phase only makes a refresh owed later than the device's interval boundary, so the
+bounds of the specification hold as long as an urgent refresh issues within the 25/32 of tREFI left before the next
+boundary.
+
+The unit runs one refresh or RFM job at a time, chosen in the order urgent refresh, RFM, idle refresh, and within
+a class in turn after the unit last served. A job blocks its banks from the cycle after it starts and asks for its
+precharge three cycles later, when picks made before the block have passed S2. We added three rules that keep the
+maintenance lane moving:
+
+- The timing checker issues an all-bank or bank-set command only after a cycle in which its rank took no command.
+  If a waiting bank-set command sees its rank busy for eight cycles in a row, the job blocks the whole rank until
+  its command issues.
+- A refresh that is not urgent does not start within tRFC (tRFCsb in same-bank mode) of the last refresh or RFM
+  over the same banks, so it never holds the lane while those banks are still busy.
+- After an RFM issues, pending bits are ignored for four cycles, which covers the tracker's clear and the unit's
+  own two registers on the pending bits.
 
 The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
 32 x 480 RAM per rank behind ``qdc_ram_1r1w``. A rank issues at most one ACT per cycle, because tRRD_S is at least 8,

@@ -46,7 +46,9 @@ Unit testbenches
 
 - ``dv/unit/queues``: the ordering rules of both queues against a Python model, with a directed test for every
   counterexample of the ordering models.
-- ``dv/unit/ecc``: encoder and decoder against galois, PHY launch and capture timing, the fatal cases and refresh.
+- ``dv/unit/ecc``: encoder and decoder against galois, PHY launch and capture timing and the fatal cases. Its
+  refresh tests check the refresh bounds of the specification under idle and queued banks, pull-in, the block
+  around urgent refreshes, same-bank refresh, the urgent-set order of DR-12 and both RFM modes.
 - ``dv/unit/regs``: every register, PSLVERR case and reset of one domain alone, and the RAM wrapper in flop and
   macro form.
 

@@ -20,6 +20,7 @@ rtl/qdc_ram_1r1w.sv
 rtl/qdc_rank_timer.sv
 rtl/qdc_read_queue.sv
 rtl/qdc_refresh.sv
+rtl/qdc_refresh_owed.sv
 rtl/qdc_regs.sv
 rtl/qdc_reset_sync.sv
 rtl/qdc_return_buffer.sv

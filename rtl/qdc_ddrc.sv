@@ -279,7 +279,8 @@ module qdc_ddrc
   );
 
   // SCHEDULER
-  logic [NUM_RANK-1:0] ref_sched_block;
+  logic [NUM_BANK-1:0] ref_sched_block;
+  logic [NUM_BANK-1:0] sched_bank_block;
 
   qdc_scheduler u_scheduler (
     .clk_i                     (clk),
@@ -294,7 +295,7 @@ module qdc_ddrc
     .wq_sched_force_write_i    (wq_sched_force_write),
     .tc_bank_state_i           (tc_bank_state),
     .tc_issue_i                (tc_issue),
-    .ref_sched_block_i         (ref_sched_block),
+    .ref_sched_block_i         (sched_bank_block),
     .ref_sched_init_done_i     (ref_sched_init_done),
     .sched_col_pick_o          (sched_col_pick),
     .sched_row_pick_o          (sched_row_pick)
@@ -316,12 +317,24 @@ module qdc_ddrc
     .tc_bank_state_o (tc_bank_state)
   );
 
-  // REFRESH
+  // REFRESH AND ROW HAMMER
+  // The row-hammer tracker drives the pending bits.
+  logic [NUM_BANK-1:0] rh_ref_rfm_pending;
+  assign rh_ref_rfm_pending = '0;
+
+  // An RFM-pending bank is blocked from the cycle its tracker bit rises, with no register in
+  // between, because the tracker latency budget counts on it.
+  assign sched_bank_block = ref_sched_block | rh_ref_rfm_pending;
+
   qdc_refresh u_refresh (
     .clk_i                (clk),
     .rst_ni               (rst_core_n),
     .cfg_i                (cfg),
     .tc_issue_i           (tc_issue),
+    .rq_sched_entry_i     (rq_sched_entry),
+    .wq_sched_entry_i     (wq_sched_entry),
+    .part_urgent_i        (part_order.urgent),
+    .rh_ref_rfm_pending_i (rh_ref_rfm_pending),
     .ref_tc_maint_o       (ref_tc_maint),
     .ref_sched_block_o    (ref_sched_block),
     .ref_sched_init_done_o(ref_sched_init_done)

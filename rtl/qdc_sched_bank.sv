@@ -14,7 +14,7 @@ module qdc_sched_bank
     // Only the command, bank and auto-precharge fields of issues and picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_issue_t                     tc_issue_i             [NUM_LANE],
-    input  logic            [NUM_RANK-1:0] ref_sched_block_i,
+    input  logic            [NUM_BANK-1:0] ref_sched_block_i,
     input  qdc_col_pick_t                  sched_col_pick_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  qdc_row_pick_t                  sched_row_pick_i       [       2],
@@ -31,8 +31,6 @@ module qdc_sched_bank
     output logic            [NUM_BANK-1:0] bank_ap_ok_o,
     output logic            [NUM_BANK-1:0] bank_idle_s1a_o
 );
-
-  localparam int unsigned RANK_LSB = BANK_W - RANK_W;
 
   function automatic logic [NUM_BANK-1:0] bank_onehot(input logic valid,
                                                       input logic [BANK_W-1:0] bank);
@@ -162,7 +160,7 @@ module qdc_sched_bank
       logic blocked;
       logic hit_elsewhere;
       open = tc_bank_state_i[b].open;
-      blocked = ref_sched_block_i[b>>RANK_LSB];
+      blocked = ref_sched_block_i[b];
       hit_elsewhere = rq_bank_hit_multi_s1a_i[b] || wq_bank_hit_multi_s1a_i[b]
           || (rq_bank_hit_any_s1a_i[b] && wq_bank_hit_any_s1a_i[b]);
 

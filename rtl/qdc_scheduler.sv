@@ -17,7 +17,7 @@ module qdc_scheduler
     input  logic                            wq_sched_force_write_i,
     input  qdc_bank_state_t                 tc_bank_state_i           [NUM_BANK],
     input  qdc_issue_t                      tc_issue_i                [NUM_LANE],
-    input  logic             [NUM_RANK-1:0] ref_sched_block_i,
+    input  logic             [NUM_BANK-1:0] ref_sched_block_i,
     input  logic                            ref_sched_init_done_i,
     output qdc_col_pick_t                   sched_col_pick_o,
     output qdc_row_pick_t                   sched_row_pick_o          [       2]

@@ -1,4 +1,4 @@
-// Checker attachment for the ECC, PHY interface and refresh units.
+// Checker attachment for the ECC and PHY interface units.
 bind qdc_ecc_enc qdc_ecc_enc_checker u_qdc_ecc_enc_checker (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -30,14 +30,4 @@ bind qdc_phy_if qdc_phy_if_checker #(
     .expect_push_i     (expect_push),
     .expect_pop_i      (expect_pop),
     .expect_count_i    (expect_count_q)
-);
-
-bind qdc_refresh qdc_refresh_checker u_qdc_refresh_checker (
-    .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
-    .cfg_i                (cfg_i),
-    .tc_issue_i           (tc_issue_i),
-    .ref_tc_maint_o       (ref_tc_maint_o),
-    .ref_sched_block_o    (ref_sched_block_o),
-    .ref_sched_init_done_o(ref_sched_init_done_o)
 );

@@ -1,16 +1,27 @@
-// Assertions for the refresh sequencer and its maintenance requests.
+// Assertions for the refresh unit: maintenance requests, bring-up, block vector and job choice.
 // Checkers take whole structs and read only the fields their properties need.
 /* verilator lint_off UNUSEDSIGNAL */
 module qdc_refresh_checker
   import qdc_pkg::*;
-(
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input qdc_cfg_t                      cfg_i,
-    input qdc_issue_t                    tc_issue_i           [NUM_LANE],
-    input qdc_maint_req_t                ref_tc_maint_o,
-    input logic           [NUM_RANK-1:0] ref_sched_block_o,
-    input logic                          ref_sched_init_done_o
+#(
+    parameter int unsigned NUM_UNIT = NUM_RANK * NUM_BA,
+    parameter int unsigned OWED_W   = 5
+) (
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input qdc_cfg_t                                  cfg_i,
+    input qdc_issue_t                                tc_issue_i           [NUM_LANE],
+    input qdc_maint_req_t                            ref_tc_maint_o,
+    input logic           [NUM_BANK-1:0]             ref_sched_block_o,
+    input logic                                      ref_sched_init_done_o,
+    // internal state
+    input logic                                      job_start_i,
+    input logic                                      job_rfm_i,
+    input logic           [  RANK_W-1:0]             job_rank_i,
+    input logic           [    BA_W-1:0]             job_ba_i,
+    input logic           [NUM_UNIT-1:0]             unit_queued_i,
+    input logic           [NUM_UNIT-1:0]             unit_urgent_i,
+    input logic signed    [NUM_UNIT-1:0][OWED_W-1:0] unit_owed_i
 );
 
   // START OF CHECKS
@@ -27,26 +38,75 @@ module qdc_refresh_checker
     end
   end
 
-  qdc_issue_t maint_issue;
-  logic       maint_event;
-  logic       refab_event;
-  logic       preab_event;
+  function automatic logic all_bank_cmd(input qdc_cmd_e cmd);
+    return (cmd == CMD_PREAB) || (cmd == CMD_REFAB) || (cmd == CMD_RFMAB);
+  endfunction
+
+  function automatic logic ref_type_cmd(input qdc_cmd_e cmd);
+    return (cmd == CMD_REFAB) || (cmd == CMD_REFSB) || (cmd == CMD_RFMAB) || (cmd == CMD_RFMSB);
+  endfunction
+
+  function automatic logic [NUM_BANK-1:0] banks_of(
+      input logic all_bank, input logic [RANK_W-1:0] rank, input logic [BA_W-1:0] ba);
+    logic [NUM_BANK-1:0] banks;
+    for (int unsigned bank = 0; bank < NUM_BANK; bank++) begin
+      banks[bank] = (bank[BANK_W-1-:RANK_W] == rank) && (all_bank || (bank[BA_W-1:0] == ba));
+    end
+    return banks;
+  endfunction
+
+  qdc_issue_t                maint_issue;
+  logic                      maint_event;
+  logic                      preab_event;
+  logic       [NUM_BANK-1:0] issue_banks;
+  logic       [NUM_BANK-1:0] request_banks;
 
   assign maint_issue = tc_issue_i[LANE_MAINT];
   assign maint_event = maint_issue.valid;
-  assign refab_event = maint_event && (maint_issue.cmd == CMD_REFAB);
   assign preab_event = maint_event && (maint_issue.cmd == CMD_PREAB);
+  assign issue_banks = banks_of(all_bank_cmd(maint_issue.cmd), maint_issue.rank, maint_issue.ba);
+  assign request_banks = banks_of(
+      all_bank_cmd(ref_tc_maint_o.cmd), ref_tc_maint_o.rank, ref_tc_maint_o.ba
+  );
 
-  // PRECHARGES SEEN DURING INIT
-  logic [NUM_RANK-1:0] init_pre_seen_q;
+  // MODES SEEN AT ENABLE
+  logic enable_q;
+  logic same_bank_q;
+  logic rfm_all_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q       <= 1'b0;
+      same_bank_q    <= 1'b0;
+      rfm_all_bank_q <= 1'b0;
+    end else begin
+      enable_q <= cfg_i.enable;
+      if (cfg_i.enable && !enable_q) begin
+        same_bank_q    <= cfg_i.refresh.same_bank;
+        rfm_all_bank_q <= cfg_i.refresh.rfm_all_bank;
+      end
+    end
+  end
+
+  // PRECHARGES SEEN DURING INIT, AND THE LAST MAINTENANCE COMMAND
+  logic       [NUM_RANK-1:0] init_pre_seen_q;
+  qdc_issue_t                last_maint_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_pre_seen_q <= '0;
-    end else if (!cfg_i.enable) begin
-      init_pre_seen_q <= '0;
-    end else if (preab_event && !ref_sched_init_done_o) begin
-      init_pre_seen_q[maint_issue.rank] <= 1'b1;
+      last_maint_q    <= '0;
+    end else begin
+      if (!cfg_i.enable) begin
+        init_pre_seen_q <= '0;
+      end else if (preab_event && !ref_sched_init_done_o) begin
+        init_pre_seen_q[maint_issue.rank] <= 1'b1;
+      end
+      if (!cfg_i.enable) begin
+        last_maint_q <= '0;
+      end else if (maint_event) begin
+        last_maint_q <= maint_issue;
+      end
     end
   end
 
@@ -73,22 +133,88 @@ module qdc_refresh_checker
 
   a_request_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    ref_tc_maint_o.valid |->
-        (ref_tc_maint_o.cmd == CMD_PREAB) || (ref_tc_maint_o.cmd == CMD_REFAB));
+    ref_tc_maint_o.valid |-> (ref_tc_maint_o.cmd inside {CMD_PREAB, CMD_PRESB, CMD_REFAB,
+                                                         CMD_REFSB, CMD_RFMAB, CMD_RFMSB}));
+
+  a_request_bank_group_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ref_tc_maint_o.valid |-> (ref_tc_maint_o.bg == '0));
 
   a_single_rank :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (ref_tc_maint_o.valid && !cfg_i.map.two_ranks) |-> (ref_tc_maint_o.rank == '0));
 
-  // BLOCK AROUND REFRESH
-  a_refab_blocked :
+  // REFRESH MODE
+  a_refresh_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    refab_event |-> ref_sched_block_o[maint_issue.rank]);
+    (ref_tc_maint_o.valid && cfg_i.enable && enable_q) |->
+        ((ref_tc_maint_o.cmd != CMD_REFAB) || !same_bank_q) &&
+        ((ref_tc_maint_o.cmd != CMD_REFSB) || same_bank_q) &&
+        ((ref_tc_maint_o.cmd != CMD_RFMAB) || rfm_all_bank_q) &&
+        ((ref_tc_maint_o.cmd != CMD_RFMSB) || !rfm_all_bank_q));
 
-  a_refab_requested_blocked :
+  // Each refresh or RFM follows a precharge of exactly its banks.
+  a_precharged_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (ref_tc_maint_o.valid && (ref_tc_maint_o.cmd == CMD_REFAB)) |->
-        ref_sched_block_o[ref_tc_maint_o.rank]);
+    (maint_event && ref_type_cmd(
+      maint_issue.cmd
+  )) |-> (last_maint_q.valid && (last_maint_q.rank == maint_issue.rank) && (all_bank_cmd(
+      maint_issue.cmd
+  ) ? (last_maint_q.cmd == CMD_PREAB) :
+      ((last_maint_q.cmd == CMD_PRESB) && (last_maint_q.ba == maint_issue.ba)))));
+
+  // BLOCK AROUND REFRESH AND RFM
+  a_refresh_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (maint_event && ref_type_cmd(
+      maint_issue.cmd
+  )) |-> ((ref_sched_block_o & issue_banks) == issue_banks));
+
+  a_request_blocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (ref_tc_maint_o.valid && ref_sched_init_done_o) |->
+        ((ref_sched_block_o & request_banks) == request_banks));
+
+  // An urgent unit is blocked from the next cycle until its refresh shows on tc_issue.
+  for (genvar unit = 0; unit < NUM_UNIT; unit++) begin : gen_urgent
+    localparam logic [RANK_W-1:0] RANK = RANK_W'(unit >> BA_W);
+    localparam logic [BA_W-1:0] BA = BA_W'(unit);
+    logic [NUM_BANK-1:0] unit_banks;
+    logic                unit_refreshed;
+
+    assign unit_banks = banks_of(!same_bank_q, RANK, BA);
+    assign unit_refreshed = maint_event && (maint_issue.rank == RANK) &&
+        (maint_issue.cmd == (same_bank_q ? CMD_REFSB : CMD_REFAB)) &&
+        (!same_bank_q || (maint_issue.ba == BA));
+
+    a_urgent_blocked :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (unit_urgent_i[unit] && !unit_refreshed && ref_sched_init_done_o) |=>
+          !ref_sched_init_done_o || ((ref_sched_block_o & unit_banks) == unit_banks));
+  end
+
+  // JOB CHOICE
+  // A refresh that is not urgent starts only on a unit with nothing queued and within the pull-in
+  // limit.
+  logic        [$clog2(NUM_UNIT)-1:0] job_unit;
+  logic signed [          OWED_W-1:0] job_owed;
+  logic signed [          OWED_W-1:0] pull_in_floor;
+
+  assign job_unit = {job_rank_i, job_ba_i};
+  assign job_owed = unit_owed_i[job_unit];
+  assign pull_in_floor = -$signed({2'b00, cfg_i.refresh.pullin_max});
+
+  a_postponed_while_queued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (job_start_i && !job_rfm_i) |-> unit_urgent_i[job_unit] || !unit_queued_i[job_unit]);
+
+  a_pull_in_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (job_start_i && !job_rfm_i) |-> (job_owed > pull_in_floor));
+
+  a_urgent_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (job_start_i && (unit_urgent_i != '0)) |-> !job_rfm_i && unit_urgent_i[job_unit]);
 
   // INIT ORDER
   a_init_only_preab :

@@ -13,7 +13,7 @@ module qdc_scheduler_checker
     input qdc_sched_entry_t                rq_sched_entry_i [RQ_DEPTH],
     input qdc_sched_entry_t                wq_sched_entry_i [WQ_DEPTH],
     input qdc_issue_t                      tc_issue_i       [NUM_LANE],
-    input logic             [NUM_RANK-1:0] ref_sched_block_i,
+    input logic             [NUM_BANK-1:0] ref_sched_block_i,
     input logic                            rq_col_valid_i,
     input logic                            wq_col_valid_i,
     input logic             [RQ_DEPTH-1:0] rq_col_win_i,
@@ -134,7 +134,7 @@ module qdc_scheduler_checker
   // GATES TWO CYCLES BACK
   logic [NUM_PART-1:0] capped_q[2];
   logic [NUM_PART-1:0] act_limited_q[2];
-  logic [NUM_RANK-1:0] block_q[2];
+  logic [NUM_BANK-1:0] block_q[2];
   logic [ROW_PICKS-1:0] row_prev_issued_vec;
   logic [ROW_PICKS-1:0] row_prev_issued_q[2];
   logic col_prev_issued_q[2];
@@ -218,14 +218,14 @@ module qdc_scheduler_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid |-> !capped_q[1][col.part]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      col.valid |-> !block_q[1][col.bank[RANK_LSB+:RANK_W]]);
+      col.valid |-> !block_q[1][col.bank]);
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && !row[lane].pre
         |-> !act_limited_q[1][row[lane].part]
             && !capped_q[1][row[lane].part]
-            && !block_q[1][row[lane].bank[RANK_LSB+:RANK_W]]);
+            && !block_q[1][row[lane].bank]);
   end
 
   // MASK DEPTH

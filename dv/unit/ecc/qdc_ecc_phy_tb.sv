@@ -11,7 +11,13 @@ module qdc_ecc_phy_tb
     input  logic [                  PHY_LAT_W-1:0] cfg_phy_rd_lat_i,
     input  logic [                      TCK_W-1:0] cfg_t_rc_i,
     input  logic [                    TREFI_W-1:0] cfg_t_refi_i,
+    input  logic [                     TRFC_W-1:0] cfg_t_rfc_i,
+    input  logic [                     TRFC_W-1:0] cfg_t_rfcsb_i,
     input  logic                                   cfg_two_ranks_i,
+    input  logic                                   cfg_same_bank_i,
+    input  logic                                   cfg_rfm_all_bank_i,
+    input  logic [                            2:0] cfg_postpone_max_i,
+    input  logic [                            2:0] cfg_pullin_max_i,
     // issued commands
     input  logic [NUM_LANE*$bits(qdc_issue_t)-1:0] tc_issue_flat_i,
     // encoder alone
@@ -60,10 +66,19 @@ module qdc_ecc_phy_tb
     output logic [                    BURST_W-1:0] rd_data_o,
     output logic                                   phy_fatal_o,
     // refresh
+    input  logic [                   RQ_DEPTH-1:0] rq_valid_i,
+    input  logic [            RQ_DEPTH*BANK_W-1:0] rq_bank_i,
+    input  logic [            RQ_DEPTH*PART_W-1:0] rq_part_i,
+    input  logic [                   WQ_DEPTH-1:0] wq_valid_i,
+    input  logic [            WQ_DEPTH*BANK_W-1:0] wq_bank_i,
+    input  logic [                   NUM_PART-1:0] part_urgent_i,
+    input  logic [                   NUM_BANK-1:0] rfm_pending_i,
     output logic                                   maint_valid_o,
     output logic [           $bits(qdc_cmd_e)-1:0] maint_cmd_o,
     output logic [                     RANK_W-1:0] maint_rank_o,
-    output logic [                   NUM_RANK-1:0] block_o,
+    output logic [                       BG_W-1:0] maint_bg_o,
+    output logic [                       BA_W-1:0] maint_ba_o,
+    output logic [                   NUM_BANK-1:0] block_o,
     output logic                                   init_done_o
 );
 
@@ -71,14 +86,20 @@ module qdc_ecc_phy_tb
   qdc_cfg_t cfg;
 
   always_comb begin
-    cfg                = '0;
-    cfg.enable         = cfg_enable_i;
-    cfg.tim.cl         = cfg_cl_i;
-    cfg.tim.cwl        = cfg_cwl_i;
-    cfg.tim.phy_rd_lat = cfg_phy_rd_lat_i;
-    cfg.tim.t_rc       = cfg_t_rc_i;
-    cfg.tim.t_refi     = cfg_t_refi_i;
-    cfg.map.two_ranks  = cfg_two_ranks_i;
+    cfg                      = '0;
+    cfg.enable               = cfg_enable_i;
+    cfg.tim.cl               = cfg_cl_i;
+    cfg.tim.cwl              = cfg_cwl_i;
+    cfg.tim.phy_rd_lat       = cfg_phy_rd_lat_i;
+    cfg.tim.t_rc             = cfg_t_rc_i;
+    cfg.tim.t_refi           = cfg_t_refi_i;
+    cfg.tim.t_rfc            = cfg_t_rfc_i;
+    cfg.tim.t_rfcsb          = cfg_t_rfcsb_i;
+    cfg.map.two_ranks        = cfg_two_ranks_i;
+    cfg.refresh.same_bank    = cfg_same_bank_i;
+    cfg.refresh.rfm_all_bank = cfg_rfm_all_bank_i;
+    cfg.refresh.postpone_max = cfg_postpone_max_i;
+    cfg.refresh.pullin_max   = cfg_pullin_max_i;
   end
 
   qdc_issue_t tc_issue[NUM_LANE];
@@ -179,16 +200,33 @@ module qdc_ecc_phy_tb
   assign rd_data_o      = rd_burst.data;
 
   // REFRESH
-  // The refresh unit leaves bank group and bank at zero for all-bank commands.
-  /* verilator lint_off UNUSEDSIGNAL */
-  qdc_maint_req_t maint;
-  /* verilator lint_on UNUSEDSIGNAL */
+  qdc_sched_entry_t rq_entry[RQ_DEPTH];
+  qdc_sched_entry_t wq_entry[WQ_DEPTH];
+  qdc_maint_req_t   maint;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < RQ_DEPTH; entry++) begin
+      rq_entry[entry]       = '0;
+      rq_entry[entry].valid = rq_valid_i[entry];
+      rq_entry[entry].bank  = rq_bank_i[entry*BANK_W+:BANK_W];
+      rq_entry[entry].part  = rq_part_i[entry*PART_W+:PART_W];
+    end
+    for (int unsigned entry = 0; entry < WQ_DEPTH; entry++) begin
+      wq_entry[entry]       = '0;
+      wq_entry[entry].valid = wq_valid_i[entry];
+      wq_entry[entry].bank  = wq_bank_i[entry*BANK_W+:BANK_W];
+    end
+  end
 
   qdc_refresh u_refresh (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .cfg_i                (cfg),
       .tc_issue_i           (tc_issue),
+      .rq_sched_entry_i     (rq_entry),
+      .wq_sched_entry_i     (wq_entry),
+      .part_urgent_i        (part_urgent_i),
+      .rh_ref_rfm_pending_i (rfm_pending_i),
       .ref_tc_maint_o       (maint),
       .ref_sched_block_o    (block_o),
       .ref_sched_init_done_o(init_done_o)
@@ -197,5 +235,7 @@ module qdc_ecc_phy_tb
   assign maint_valid_o = maint.valid;
   assign maint_cmd_o   = maint.cmd;
   assign maint_rank_o  = maint.rank;
+  assign maint_bg_o    = maint.bg;
+  assign maint_ba_o    = maint.ba;
 
 endmodule

@@ -1,4 +1,4 @@
-"""Unit tests of the ECC encoder and decoder, the PHY slot interface and refresh."""
+"""Unit tests of the ECC encoder and decoder and the PHY slot interface."""
 
 import random
 
@@ -11,8 +11,6 @@ import ecc_ref
 # COMMAND CODES AND ISSUE LAYOUT
 CMD_RD = 2
 CMD_WR = 3
-CMD_PREAB = 5
-CMD_REFAB = 7
 LANE_COL = 0
 LANE_MAINT = 3
 NUM_LANE = 4
@@ -74,7 +72,10 @@ async def reset(dut, cl=CL, cwl=CWL, rd_lat=2, t_rc=T_RC, t_refi=T_REFI, two_ran
     dut.tc_issue_flat_i.value = 0
     for name in ("enc_valid_i", "enc_poison_i", "enc_data_i", "dec_valid_i", "dec_tag_i",
                  "dec_phy_error_i", "dec_data_i", "wdb_valid_i", "wdb_poison_i", "wdb_data_i",
-                 "phy_rddata_valid_i", "phy_rddata_i"):
+                 "phy_rddata_valid_i", "phy_rddata_i", "cfg_t_rfc_i", "cfg_t_rfcsb_i",
+                 "cfg_same_bank_i", "cfg_rfm_all_bank_i", "cfg_postpone_max_i", "cfg_pullin_max_i",
+                 "rq_valid_i", "rq_bank_i", "rq_part_i", "wq_valid_i", "wq_bank_i", "part_urgent_i",
+                 "rfm_pending_i"):
         getattr(dut, name).value = 0
     await idle_cycles(dut, 3)
     dut.rst_ni.value = 1
@@ -427,129 +428,3 @@ async def test_phy_fatal_missing_burst(dut):
         dut, reads, lambda due: None if due == missing_due else due, missing_due)
     assert fatal_cycle == missing_due + 1
 
-
-# REFRESH
-class MaintModel:
-    """Issues held maintenance requests after a random delay, as the timing checker does."""
-
-    def __init__(self, dut, rng, busy=0.5):
-        self.dut = dut
-        self.rng = rng
-        self.busy = busy
-        self.issued_last = False
-        self.log = []  # (cycle, cmd, rank)
-
-    def request(self):
-        dut = self.dut
-        return val(dut.maint_valid_o), val(dut.maint_cmd_o), val(dut.maint_rank_o)
-
-    def issue_word(self, request, now):
-        """S2 decision on this cycle's request, shown on tc_issue lane 3 in cycle now."""
-        valid, cmd, rank = request
-        if valid and not self.issued_last and self.rng.random() >= self.busy:
-            self.issued_last = True
-            self.log.append((now, cmd, rank))
-            return pack_lanes({LANE_MAINT: pack_issue(valid=1, slot=self.rng.randrange(8),
-                                                      cmd=cmd, rank=rank)})
-        self.issued_last = False
-        return 0
-
-
-async def run_refresh(dut, cycles, rng, busy=0.5):
-    model = MaintModel(dut, rng, busy)
-    blocks = []
-    init_done_cycle = None
-    for now in range(cycles):
-        request = model.request()
-        block = val(dut.block_o)
-        blocks.append(block)
-        if init_done_cycle is None and dut.init_done_o.value == 1:
-            init_done_cycle = now
-        word = model.issue_word(request, now + 1)
-        await FallingEdge(dut.clk_i)
-        # S3: the issue decided on last cycle's request shows on tc_issue now
-        dut.tc_issue_flat_i.value = word
-        if word:
-            _, cmd, rank = model.log[-1]
-            if cmd == CMD_REFAB:
-                assert (val(dut.block_o) >> rank) & 1, "REFab while the rank is not blocked"
-    dut.tc_issue_flat_i.value = 0
-    return model.log, blocks, init_done_cycle
-
-
-@cocotb.test()
-async def test_refresh_init_done_low_from_reset(dut):
-    """INIT_DONE stays low in reset, after it with enable low, and after enable until both PREabs."""
-    cocotb.start_soon(Clock(dut.clk_i, 10, unit="ns").start())
-    dut.rst_ni.value = 0
-    dut.cfg_enable_i.value = 0
-    dut.tc_issue_flat_i.value = 0
-    for _ in range(3):
-        await FallingEdge(dut.clk_i)
-        assert dut.init_done_o.value == 0, "init done during reset"
-    await reset(dut, enable=0)
-    for _ in range(5):
-        assert dut.init_done_o.value == 0, "init done with enable low"
-        await FallingEdge(dut.clk_i)
-    dut.cfg_enable_i.value = 1
-    log, blocks, init_done = await run_refresh(dut, 60, random.Random(7), busy=0.0)
-    assert init_done is not None and len(log) >= 2 and init_done > log[1][0]
-
-
-@cocotb.test()
-async def test_refresh_init_and_interval(dut):
-    """tRC wait, PREab per rank, init done, then PREab/REFab per rank every tREFI."""
-    t_refi = 800  # 100 cycles
-    await start(dut, t_refi=t_refi, two_ranks=1, enable=1)
-    rng = random.Random(101)
-    cycles = 1200
-    log, blocks, init_done = await run_refresh(dut, cycles, rng)
-    # init sequence
-    assert log[0][1:] == (CMD_PREAB, 0) and log[1][1:] == (CMD_PREAB, 1)
-    assert log[0][0] >= (T_RC + 7) // 8
-    assert init_done is not None and init_done > log[1][0]
-    assert all(b == 0 for b in blocks[:init_done])
-    # refresh: every REFab follows a PREab of its rank, counts follow tREFI
-    refresh = log[2:]
-    for rank in (0, 1):
-        own = [(c, cmd) for c, cmd, r in refresh if r == rank]
-        assert all(cmd == (CMD_PREAB if i % 2 == 0 else CMD_REFAB) for i, (_, cmd) in enumerate(own))
-        refs = [c for c, cmd in own if cmd == CMD_REFAB]
-        elapsed = cycles - init_done
-        owed_by_end = 1 + (elapsed * 8 + (t_refi // 2 if rank else 0)) // t_refi
-        assert owed_by_end - 1 <= len(refs) <= owed_by_end, (rank, len(refs), owed_by_end)
-        for k, c in enumerate(refs):
-            deadline = init_done + ((k + 1) * t_refi) // 8
-            assert c <= deadline, f"rank {rank}: REFab {k} at {c} after {deadline}"
-        # REFab k > 0 follows tick k; rank 1 runs half a tREFI behind rank 0
-        first_tick = t_refi // 2 if rank else t_refi
-        for k, c in enumerate(refs[1:], start=1):
-            tick = init_done + (first_tick + (k - 1) * t_refi) // 8
-            assert tick - 2 <= c <= tick + 30, f"rank {rank}: REFab {k} at {c}, tick at {tick}"
-
-
-@cocotb.test()
-async def test_refresh_single_rank(dut):
-    await start(dut, t_refi=800, two_ranks=0, enable=1)
-    rng = random.Random(111)
-    log, blocks, init_done = await run_refresh(dut, 600, rng, busy=0.2)
-    assert all(rank == 0 for _, _, rank in log)
-    assert log[0][1:] == (CMD_PREAB, 0) and log[1][1:] == (CMD_PREAB, 0)
-    assert all((b >> 1) & 1 == 0 for b in blocks)
-    assert sum(1 for _, cmd, _ in log if cmd == CMD_REFAB) >= 5
-
-
-@cocotb.test()
-async def test_refresh_disable_restarts(dut):
-    """Dropping enable clears the sequence; enabling again repeats the init precharges."""
-    await start(dut, t_refi=800, enable=1)
-    rng = random.Random(121)
-    log, _, init_done = await run_refresh(dut, 100, rng, busy=0.0)
-    assert init_done is not None
-    dut.cfg_enable_i.value = 0
-    await idle_cycles(dut, 3)
-    assert dut.init_done_o.value == 0 and dut.maint_valid_o.value == 0 and val(dut.block_o) == 0
-    dut.cfg_enable_i.value = 1
-    log, _, init_done = await run_refresh(dut, 100, rng, busy=0.0)
-    assert log[0][1:] == (CMD_PREAB, 0) and log[1][1:] == (CMD_PREAB, 1)
-    assert init_done is not None

@@ -1,4 +1,4 @@
-"""Builds the ECC and PHY unit harness on Verilator and runs its cocotb tests."""
+"""Builds the ECC, PHY and refresh unit harness on Verilator and runs its cocotb tests."""
 
 import os
 from pathlib import Path
@@ -16,12 +16,15 @@ SOURCES = [
     RTL / "qdc_ecc_enc.sv",
     RTL / "qdc_ecc_dec.sv",
     RTL / "qdc_phy_if.sv",
+    RTL / "qdc_find_first.sv",
+    RTL / "qdc_refresh_owed.sv",
     RTL / "qdc_refresh.sv",
     RTL / "checkers" / "qdc_ecc_enc_checker.sv",
     RTL / "checkers" / "qdc_ecc_dec_checker.sv",
     RTL / "checkers" / "qdc_phy_if_checker.sv",
     RTL / "checkers" / "qdc_refresh_checker.sv",
     RTL / "checkers" / "qdc_ecc_phy_bind.sv",
+    RTL / "checkers" / "qdc_refresh_bind.sv",
     HERE / "qdc_ecc_phy_tb.sv",
 ]
 
@@ -40,7 +43,7 @@ def test_ecc_phy():
     )
     runner.test(
         hdl_toplevel=TOP,
-        test_module="test_ecc_phy",
+        test_module=["test_ecc_phy", "test_refresh"],
         test_dir=HERE,
         build_dir=BUILD,
         results_xml=str(BUILD / "results.xml"),
