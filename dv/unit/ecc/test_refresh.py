@@ -537,19 +537,21 @@ async def test_refresh_mode_sampled_at_enable(dut):
 @cocotb.test()
 async def test_refresh_same_bank_under_rank_stream(dut):
     """A column command to rank 0 in every cycle keeps bank-set commands of that rank from issuing,
-    because they need a cycle in which the rank took no command. Refresh still meets its bounds."""
+    because they need a cycle in which the rank took no command. Refresh still meets its bounds.
+    The interval is 200 cycles, because each bank-set command of rank 0 now waits for the rank."""
     postpone_max = 1
-    bench = await start(dut, 231, busy=0.2, same_bank=1, postpone_max=postpone_max,
+    t_refi = 1600
+    bench = await start(dut, 231, busy=0.2, same_bank=1, postpone_max=postpone_max, t_refi=t_refi,
                         queued=rank_banks(0) | rank_banks(1))
     await bench.run(60)
     bench.stream_rank = 0
-    await bench.run(1500)
-    check_bounds(bench, postpone_max, 0, same_bank=1)
+    await bench.run(2000)
+    check_bounds(bench, postpone_max, 0, same_bank=1, t_refi=t_refi)
     check_precharged_first(bench, bench.init_done_cycle)
     check_block_release(bench, bench.init_done_cycle, same_rank=True)
     streamed = [cycle for cycle, _, cmd, rank, _ in bench.log if cmd == CMD_REFSB and rank == 0
                 and cycle > 60]
-    assert len(streamed) >= 4 * 10, f"{len(streamed)} REFsb of rank 0 under the stream"
+    assert len(streamed) >= 4 * 8, f"{len(streamed)} REFsb of rank 0 under the stream"
 
 
 # RFM
