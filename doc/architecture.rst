@@ -116,14 +116,13 @@ column and ACT candidates. A blocked bank may still take a scheduler PRE. The to
 bits into that vector with no register between, so an RFM-pending bank loses its candidates in the cycle its bit
 rises.
 
-Each rank or set keeps its own tREFI phase. Unit {rank, ba} starts its first interval (4 x rank + ba) x tREFI / 32
-late, so in same-bank mode the eight sets fall due one after another, and in all-bank mode rank 1 runs an eighth of
-tREFI behind rank 0. A late phase only makes a refresh owed later than the device's interval boundary, so the
-bounds of the specification hold as long as an urgent refresh issues within the 25/32 of tREFI left before the next
-boundary.
+Every unit counts from the same tREFI boundaries, as the device's bounds do. Under load a unit whose count has
+reached POSTPONE_MAX is refreshed at its own slot in the interval, from sixteenth 4 x rank + ba on, before the next
+boundary makes it urgent. The units of a rank therefore take turns over the first half of the interval, and in
+same-bank mode the sets are blocked one at a time instead of all together at the boundary.
 
-The unit runs one refresh or RFM job at a time, chosen in the order urgent refresh, RFM, idle refresh, and within
-a class in turn after the unit last served. A job blocks its banks from the cycle after it starts and asks for its
+The unit runs one refresh or RFM job at a time, chosen in the order urgent refresh, RFM, refresh at the budget and
+idle refresh, and within a class in turn after the unit last served. A job blocks its banks from the cycle after it starts and asks for its
 precharge three cycles later, when picks made before the block have passed S2. We added three rules that keep the
 maintenance lane moving:
 

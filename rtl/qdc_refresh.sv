@@ -248,12 +248,76 @@ module qdc_refresh
 
   assign job_done = (job_state_q == JOB_COMMAND) && maint_issued;
 
+  // INTERVAL TIMER
+  // Counts DRAM clocks to the next tREFI boundary. The tick cycle reloads tREFI less the clocks
+  // already spent, so no fraction of a cycle is lost over many intervals. Every unit counts from
+  // the same boundaries, which the device's refresh bounds also use.
+  localparam int unsigned TICK_LOW_W = SLOT_W + 1;
+  localparam int unsigned PHASE_W = 4;
+  localparam int unsigned PHASE_SHIFT = 4;  // sixteen phase steps per interval
+  localparam int unsigned STEP_W = TREFI_W - PHASE_SHIFT;
+
+  logic [TREFI_W-1:0] refi_left_q;
+  logic [TREFI_W-1:0] refi_left_d;
+  logic               refi_tick;
+
+  assign refi_tick = (refi_left_q[TREFI_W-1:TICK_LOW_W] == '0) &&
+      (refi_left_q[TICK_LOW_W-1:0] <= TICK_LOW_W'(SLOTS));
+
+  always_comb begin
+    if (!init_done_q) begin
+      refi_left_d = cfg_i.tim.t_refi;
+    end else if (refi_tick) begin
+      refi_left_d = cfg_i.tim.t_refi - TREFI_W'(TICK_LOW_W'(SLOTS) - refi_left_q[TICK_LOW_W-1:0]);
+    end else begin
+      refi_left_d = refi_left_q - TREFI_W'(SLOTS);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refi_left_q <= '0;
+    end else begin
+      refi_left_q <= refi_left_d;
+    end
+  end
+
+  // INTERVAL PHASE
+  // Sixteenths of the interval since the last boundary, in steps of whole cycles. Unit {rank, ba}
+  // takes its refresh at the budget from phase 4 x rank + ba on, which spreads the units over the
+  // first half of the interval.
+  logic [  STEP_W-1:0] step_left_q;
+  logic [ PHASE_W-1:0] phase_q;
+  logic [  STEP_W-1:0] step_cycles;
+  logic                step_done;
+  logic [NUM_UNIT-1:0] unit_slot_reached;
+
+  assign unit_slot_reached = ~({NUM_UNIT{1'b1}} << ({1'b0, phase_q} + 1'b1));
+  assign step_cycles = STEP_W'(cfg_i.tim.t_refi >> (PHASE_SHIFT + SLOT_W));
+  assign step_done = (step_left_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_left_q <= '0;
+      phase_q     <= '0;
+    end else if (!init_done_q || refi_tick) begin
+      step_left_q <= step_cycles;
+      phase_q     <= '0;
+    end else if (step_done) begin
+      step_left_q <= step_cycles;
+      if (phase_q != '1) phase_q <= phase_q + 1'b1;
+    end else begin
+      step_left_q <= step_left_q - 1'b1;
+    end
+  end
+
   // OWED COUNTS
   // The counts themselves are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   logic signed [NUM_UNIT-1:0][OWED_W-1:0] unit_owed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic        [NUM_UNIT-1:0]             unit_urgent;
+  logic        [NUM_UNIT-1:0]             unit_at_budget;
   logic        [NUM_UNIT-1:0]             unit_pull_ok;
   logic        [NUM_UNIT-1:0]             unit_cooling;
   logic        [NUM_UNIT-1:0]             unit_refreshed;
@@ -278,14 +342,13 @@ module qdc_refresh
   end
 
   for (genvar unit = 0; unit < NUM_UNIT; unit++) begin : gen_unit
-    qdc_refresh_owed #(
-        .STAGGER(unit)
-    ) u_owed (
+    qdc_refresh_owed u_owed (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .hold_i        (!counting || !unit_active[unit]),
         .active_i      (unit_active[unit]),
-        .t_refi_i      (cfg_i.tim.t_refi),
+        .tick_i        (refi_tick),
+        .slot_reached_i(unit_slot_reached[unit]),
         .postpone_max_i(cfg_i.refresh.postpone_max),
         .pullin_max_i  (cfg_i.refresh.pullin_max),
         .refreshed_i   (unit_refreshed[unit]),
@@ -293,6 +356,7 @@ module qdc_refresh
         .cool_cycles_i (job_q.all_bank ? cool_all_bank : cool_same_bank),
         .owed_o        (unit_owed[unit]),
         .urgent_o      (unit_urgent[unit]),
+        .at_budget_o   (unit_at_budget[unit]),
         .pull_ok_o     (unit_pull_ok[unit]),
         .cooling_o     (unit_cooling[unit])
     );
@@ -300,12 +364,13 @@ module qdc_refresh
 
   // JOB CHOICE
   // Urgent refreshes go first, those of units without a read of an urgent partition ahead of the
-  // rest. RFMs come next, then refreshes of idle units that are owed or may be pulled in. Within a
-  // class the units take turns after the one last started.
+  // rest. RFMs come next, then refreshes at the budget, then refreshes of idle units that are owed
+  // or may be pulled in. Within a class the units take turns after the one last started.
   logic [ HOLDOFF_W-1:0] holdoff_q;
   logic [  NUM_UNIT-1:0] want_urgent_quiet;
   logic [  NUM_UNIT-1:0] want_urgent;
   logic [  NUM_UNIT-1:0] want_rfm;
+  logic [  NUM_UNIT-1:0] want_budget;
   logic [  NUM_UNIT-1:0] want_idle;
   logic [  NUM_UNIT-1:0] want_chosen;
   logic [    UNIT_W-1:0] last_unit_q;
@@ -320,6 +385,7 @@ module qdc_refresh
   assign want_urgent = unit_urgent;
   assign want_urgent_quiet = unit_urgent & ~unit_urgent_read_q;
   assign want_rfm = (holdoff_q == '0) ? unit_rfm_q : '0;
+  assign want_budget = unit_at_budget;
   assign want_idle = unit_pull_ok & ~unit_queued_q & ~unit_cooling;
 
   always_comb begin
@@ -331,6 +397,8 @@ module qdc_refresh
     end else if (want_rfm != '0) begin
       want_chosen = want_rfm;
       rfm_chosen  = 1'b1;
+    end else if (want_budget != '0) begin
+      want_chosen = want_budget;
     end else begin
       want_chosen = want_idle;
     end

@@ -194,19 +194,22 @@ module qdc_refresh_checker
   end
 
   // JOB CHOICE
-  // A refresh that is not urgent starts only on a unit with nothing queued and within the pull-in
-  // limit.
+  // A refresh that is not urgent starts only on a unit with nothing queued, or with its count at
+  // the budget, and within the pull-in limit.
   logic        [$clog2(NUM_UNIT)-1:0] job_unit;
   logic signed [          OWED_W-1:0] job_owed;
   logic signed [          OWED_W-1:0] pull_in_floor;
+  logic signed [          OWED_W-1:0] postpone_limit;
 
   assign job_unit = {job_rank_i, job_ba_i};
   assign job_owed = unit_owed_i[job_unit];
   assign pull_in_floor = -$signed({2'b00, cfg_i.refresh.pullin_max});
+  assign postpone_limit = $signed({2'b00, cfg_i.refresh.postpone_max});
 
   a_postponed_while_queued :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (job_start_i && !job_rfm_i) |-> unit_urgent_i[job_unit] || !unit_queued_i[job_unit]);
+    (job_start_i && !job_rfm_i) |->
+        unit_urgent_i[job_unit] || !unit_queued_i[job_unit] || (job_owed == postpone_limit));
 
   a_pull_in_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -283,6 +283,20 @@ def last_boundary(bench, t_refi=T_REFI):
     return (bench.now * SLOTS - bench.t0()) // t_refi
 
 
+def check_postponed(bench, unit, postpone_max, t_refi=T_REFI):
+    """A unit with requests queued all along is never refreshed more than one interval ahead of its
+    budget, and its count reaches the budget, floor((t - t0) / tREFI) + 1 - POSTPONE_MAX."""
+    t0 = bench.t0()
+    refs = refresh_clocks(bench.commands(bench.enable_cycle), unit)
+    assert refs, f"unit {unit} was never refreshed under load"
+    for count, clock in enumerate(refs, start=1):
+        assert count <= (clock - t0) // t_refi + 2 - postpone_max, \
+            f"unit {unit}: refresh {count} at clock {clock} came more than an interval early"
+    counts = refs_by_boundaries(bench, unit, 1, last_boundary(bench, t_refi), t_refi)
+    assert any(count <= k + 1 - postpone_max for k, count in counts.items()), \
+        f"unit {unit} never reached its budget: {counts}"
+
+
 def check_precharged_first(bench, start=0):
     """Every refresh and RFM follows a precharge of exactly its banks, with nothing between."""
     log = bench.commands(start)
@@ -394,12 +408,8 @@ async def test_refresh_postponed_while_queued(dut):
     check_bounds(bench, postpone_max, 0, same_bank=0)
     check_precharged_first(bench, bench.init_done_cycle)
     check_block_release(bench, bench.init_done_cycle)
-    t0 = bench.t0()
+    check_postponed(bench, (0, None), postpone_max)
     rank0 = refresh_clocks(bench.commands(bench.enable_cycle), (0, None))
-    assert rank0, "rank 0 was never refreshed under load"
-    for count, clock in enumerate(rank0, start=1):
-        assert count <= (clock - t0) // T_REFI + 1 - postpone_max, \
-            f"rank 0 refresh {count} at clock {clock} came before its budget"
     counts = refs_by_boundaries(bench, (1, None), 1, last_boundary(bench))
     assert all(count >= k for k, count in counts.items()), counts
 
@@ -432,10 +442,7 @@ async def test_refresh_pulled_in_when_idle(dut):
     # before all of them have gone.
     counts = refs_by_boundaries(bench, (1, None), 2, last_boundary(bench))
     assert all(count >= k + pullin_max for k, count in counts.items()), counts
-    t0 = bench.t0()
-    rank0 = refresh_clocks(bench.commands(bench.enable_cycle), (0, None))
-    for count, clock in enumerate(rank0, start=1):
-        assert count <= (clock - t0) // T_REFI + 1 - 4, f"rank 0 refresh {count} pulled in"
+    check_postponed(bench, (0, None), 4)
 
 
 @cocotb.test()
@@ -493,6 +500,8 @@ async def test_refresh_same_bank_rotation_under_load(dut):
     assert any(block in single_sets for block in bench.blocks), "never one bank set blocked alone"
     refs = [(rank, ba) for _, _, cmd, rank, ba in bench.commands() if cmd == CMD_REFSB]
     assert set(refs) == set(refresh_units(1, 1))
+    for unit in refresh_units(1, 1):
+        check_postponed(bench, unit, postpone_max)
 
 
 @cocotb.test()
