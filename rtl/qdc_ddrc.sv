@@ -318,9 +318,15 @@ module qdc_ddrc
   );
 
   // REFRESH AND ROW HAMMER
-  // The row-hammer tracker drives the pending bits.
   logic [NUM_BANK-1:0] rh_ref_rfm_pending;
-  assign rh_ref_rfm_pending = '0;
+
+  qdc_rh_tracker u_rh_tracker (
+    .clk_i               (clk),
+    .rst_ni              (rst_core_n),
+    .cfg_i               (cfg),
+    .tc_issue_i          (tc_issue),
+    .rh_ref_rfm_pending_o(rh_ref_rfm_pending)
+  );
 
   // An RFM-pending bank is blocked from the cycle its tracker bit rises, with no register in
   // between, because the tracker latency budget counts on it.

@@ -253,8 +253,8 @@ module qdc_refresh
   // already spent, so no fraction of a cycle is lost over many intervals. Every unit counts from
   // the same boundaries, which the device's refresh bounds also use.
   localparam int unsigned TICK_LOW_W = SLOT_W + 1;
-  localparam int unsigned PHASE_W = 4;
-  localparam int unsigned PHASE_SHIFT = 4;  // sixteen phase steps per interval
+  localparam int unsigned PHASE_W = 3;
+  localparam int unsigned PHASE_SHIFT = 3;  // eight phase steps per interval
   localparam int unsigned STEP_W = TREFI_W - PHASE_SHIFT;
 
   logic [TREFI_W-1:0] refi_left_q;
@@ -283,9 +283,9 @@ module qdc_refresh
   end
 
   // INTERVAL PHASE
-  // Sixteenths of the interval since the last boundary, in steps of whole cycles. Unit {rank, ba}
-  // takes its refresh at the budget from phase 4 x rank + ba on, which spreads the units over the
-  // first half of the interval.
+  // Eighths of the interval since the last boundary, in steps of whole cycles. Unit {rank, ba}
+  // takes its refresh at the budget from phase 4 x rank + ba on, so the sets of same-bank mode
+  // take turns over the interval and the ranks of all-bank mode are half an interval apart.
   logic [  STEP_W-1:0] step_left_q;
   logic [ PHASE_W-1:0] phase_q;
   logic [  STEP_W-1:0] step_cycles;
