@@ -262,7 +262,8 @@ module qdc_ddrc
   );
 
   // SCHEDULER
-  logic [NUM_RANK-1:0] ref_sched_block;
+  logic [NUM_BANK-1:0] ref_sched_block;
+  logic [NUM_BANK-1:0] sched_bank_block;
 
   qdc_scheduler u_scheduler (
     .clk_i                     (clk),
@@ -277,7 +278,7 @@ module qdc_ddrc
     .wq_sched_force_write_i    (wq_sched_force_write),
     .tc_bank_state_i           (tc_bank_state),
     .tc_issue_i                (tc_issue),
-    .ref_sched_block_i         (ref_sched_block),
+    .ref_sched_block_i         (sched_bank_block),
     .ref_sched_init_done_i     (ref_sched_init_done),
     .sched_col_pick_o          (sched_col_pick),
     .sched_row_pick_o          (sched_row_pick)
@@ -299,17 +300,6 @@ module qdc_ddrc
     .tc_bank_state_o (tc_bank_state)
   );
 
-  // REFRESH
-  qdc_refresh u_refresh (
-    .clk_i                (clk),
-    .rst_ni               (rst_core_n),
-    .cfg_i                (cfg),
-    .tc_issue_i           (tc_issue),
-    .ref_tc_maint_o       (ref_tc_maint),
-    .ref_sched_block_o    (ref_sched_block),
-    .ref_sched_init_done_o(ref_sched_init_done)
-  );
-
   // PARTITION ACCOUNTING
   qdc_part_acct u_part_acct (
     .clk_i                 (clk),
@@ -324,11 +314,8 @@ module qdc_ddrc
     .acct_part_order_o     (part_order)
   );
 
-  // ROW-HAMMER TRACKER
-  // The refresh unit takes the pending vector once it runs the RFM sequence.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // REFRESH AND ROW HAMMER
   logic [NUM_BANK-1:0] rh_ref_rfm_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   qdc_rh_tracker u_rh_tracker (
     .clk_i               (clk),
@@ -336,6 +323,24 @@ module qdc_ddrc
     .cfg_i               (cfg),
     .tc_issue_i          (tc_issue),
     .rh_ref_rfm_pending_o(rh_ref_rfm_pending)
+  );
+
+  // An RFM-pending bank is blocked from the cycle its tracker bit rises, with no register in
+  // between, because the tracker latency budget counts on it.
+  assign sched_bank_block = ref_sched_block | rh_ref_rfm_pending;
+
+  qdc_refresh u_refresh (
+    .clk_i                (clk),
+    .rst_ni               (rst_core_n),
+    .cfg_i                (cfg),
+    .tc_issue_i           (tc_issue),
+    .rq_sched_entry_i     (rq_sched_entry),
+    .wq_sched_entry_i     (wq_sched_entry),
+    .part_urgent_i        (part_order.urgent),
+    .rh_ref_rfm_pending_i (rh_ref_rfm_pending),
+    .ref_tc_maint_o       (ref_tc_maint),
+    .ref_sched_block_o    (ref_sched_block),
+    .ref_sched_init_done_o(ref_sched_init_done)
   );
 
   // PHY INTERFACE AND ECC
