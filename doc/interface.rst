@@ -256,8 +256,9 @@ SCHED_WM field out of range
 APB access while the core is in reset           PSLVERR
 =============================================== =========================================================
 
-An uncorrectable read is counted and raises INT_STATUS.UE. A corrected read raises nothing yet. The error log
-registers are not built.
+Every uncorrectable read, host or fill, raises INT_STATUS.UE and is counted and logged as described under the
+error log. A corrected read is counted and logged, and it raises INT_STATUS.CE_THRESHOLD when its count reaches
+ECC_CE_THRESHOLD.
 
 Registers
 ---------
@@ -294,6 +295,16 @@ offset     name              access fields
 0x07C      PART_COMMIT       RW     [0] COMMIT, reads 1 while a commit is pending
 0x080+4p   PART_CFG[p]       RW     [3:0] WEIGHT, [10:4] FLOOR_PCT, [17:11] CEIL_PCT, [23:18] RESERVE,
                                     [31:24] ACT_LIMIT
+0x100      ECC_CE_COUNT      RO     [15:0] corrected reads, saturating at 65,535
+0x104      ECC_UE_COUNT      RO     [15:0] uncorrectable reads, saturating at 65,535
+0x108      ECC_CE_THRESHOLD  RW     [15:0] THRESHOLD, 0 disables INT_STATUS.CE_THRESHOLD
+0x10C      ECC_LOG_CLEAR     WO     [0] CE_COUNT, [1] UE_COUNT, [2] CE_LOG, [3] UE_LOG, write 1 to clear
+0x110      ECC_CE_ADDR       RO     DRAM address of the last corrected line (see below)
+0x114      ECC_CE_INFO       RO     [0] VALID, [2:1] SOURCE, [7:4] DEVICE, [31:16] SYNDROME
+0x118      ECC_UE_ADDR       RO     DRAM address of the first uncorrectable line
+0x11C      ECC_UE_INFO       RO     [0] VALID, [2:1] SOURCE, [3] OVERFLOW, [4] LOST, [31:16] SYNDROME
+0x200      PERF_CTRL         WO     [0] CLEAR, write 1 to clear every counter
+0x400+64p  PERF[p][c]        RO     counter c of partition p, low half at +8c, high half at +8c+4
 ========== ================= ====== ===============================================================
 
 RW* registers take writes only while CTRL.ENABLE is low. CL must lie in 32 to 80 and CWL in 32 to 72.
@@ -309,6 +320,9 @@ hash mask zero. WM_HIGH resets to 40, WM_LOW to 16, MIN_WR_BATCH to 8, HIT_CAP t
 POSTPONE_MAX resets to 4, PULLIN_MAX to 0 and RH_THRESHOLD to 4096. WINDOW_LEN resets to 20,000 cycles, the ACT
 window to 128 cycles, and ACT_COST and PRE_COST to 8. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve
 0 and ACT limit 255.
+
+WO registers read as zero. Every register above 0x0FC resets to zero. Writes to RO registers and to counter
+words give PSLVERR, as do counter words with c above 4 and offsets 0x120 to 0x1FC, 0x204 to 0x3FC and from 0x800.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
 accounting-window boundary. A commit whose reserves add up to more than 60 is discarded and sets
@@ -453,6 +467,103 @@ no row of the bank receives more than RH_THRESHOLD ACTs. It holds for any access
 the tracker latency, 48 DRAM clocks. RH_THRESHOLD must lie in 1 to 16,383, and a write outside gives PSLVERR.
 
 
+Error log, interrupts and counters
+----------------------------------
+
+Error log
+~~~~~~~~~
+
+Every read burst that reaches the decoder is classified once, as clean, corrected or uncorrectable. A host read and
+a read-modify-write fill are both logged, and their SOURCE field tells them apart:
+
+====== ==========================================
+SOURCE meaning
+====== ==========================================
+0      host read
+1      fill read of a partial write
+2      scrub read, reserved, not issued yet
+3      not used
+====== ==========================================
+
+A corrected read adds one to ECC_CE_COUNT and overwrites the CE log (ECC_CE_ADDR and ECC_CE_INFO) with its own
+line, so the CE log always holds the last corrected read. DEVICE is the device corrected (0 to 9, as in the burst
+layout) and SYNDROME is {S2, S1} of the lowest-numbered codeword with a nonzero syndrome.
+
+An uncorrectable read adds one to ECC_UE_COUNT. The first one after reset or after a UE_LOG clear fills the UE log
+(ECC_UE_ADDR and ECC_UE_INFO) and sets VALID. While VALID is set, further uncorrectable reads leave the log as it is
+and set OVERFLOW. A read whose burst was missing under a fatal PHY error counts as uncorrectable. When it is the one
+logged, LOST is set and SYNDROME is zero. Otherwise SYNDROME is {S2, S1} of the lowest-numbered codeword with a
+nonzero syndrome. A poisoned line therefore logs the S2 of its codeword 0 with S1 zero.
+
+Both counts stop at 65,535. The log holds the DRAM address of the line, as sent with its RD:
+
+========= =====================================
+bits      field
+========= =====================================
+[6:0]     column (the line column, DRAM column >> 4)
+[22:7]    row
+[24:23]   bank
+[27:25]   bank group
+[28]      rank
+[31:29]   zero
+========= =====================================
+
+Software gets the line address back by undoing the hash. The row and column fields are the raw fields of the address
+map. Each bank-group bit, bank bit and (with TWO_RANKS) the rank bit is XORed with the parity of the row ANDed with
+its hash mask, which gives the raw field. The line address is then assembled as in the address map, and the AXI
+byte address is the line address shifted left by 6. The hash masks must be those in force when the line was read.
+
+Writing ECC_LOG_CLEAR clears the parts whose bits are set. CE_COUNT and UE_COUNT zero their count. CE_LOG zeroes
+ECC_CE_ADDR and ECC_CE_INFO. UE_LOG zeroes ECC_UE_ADDR and ECC_UE_INFO, OVERFLOW included. A clear lands within a
+few cycles of the APB write, and a decoder result in the same cycle is applied after it, so it is counted and logged.
+A core reset clears the whole log.
+
+Interrupts
+~~~~~~~~~~
+
+Every INT_STATUS bit is set by its event and cleared by writing 1 to it. An event in the cycle of the clear leaves
+the bit set. ``irq`` is high while any bit of INT_STATUS AND INT_ENABLE is set, one cycle after that condition.
+
+============== ====================================================================================
+bit            event
+============== ====================================================================================
+UE             an uncorrectable read, host or fill, including a read lost to a fatal PHY error
+CE_THRESHOLD   a corrected read that brings ECC_CE_COUNT to exactly a nonzero ECC_CE_THRESHOLD
+POISONED_FILL  an uncorrectable fill, whose line is written poisoned
+PHY_FATAL      the rise of STATUS.PHY_FATAL
+============== ====================================================================================
+
+CE_THRESHOLD fires once per crossing. A threshold written at or below the current count does not fire until the
+count is cleared and reaches it again, and a saturated count never fires again. A threshold of 0 never fires.
+
+Counters
+~~~~~~~~
+
+Each partition has five 48-bit counters, which wrap at 2^48 and reset to zero. The events of one cycle are counted
+two cycles later.
+
+=== =========== ============================================================================================
+c   name        adds
+=== =========== ============================================================================================
+0   READS       1 for each AR handshake with ARUSER = p, error reads included
+1   WRITES      1 for each AW handshake with AWUSER = p, error writes included
+2   DRAM_TIME   the charge of every command on the column and row lanes for partition p (below)
+3   ACTS        1 for each ACT on a row lane charged to partition p
+4   CAPPED      1 for each cycle in which partition p is capped
+=== =========== ============================================================================================
+
+DRAM_TIME follows the charge rule of partition accounting. A RD or WR adds 8, an ACT adds ACT_COST, and a PRE
+forced by a request's row miss adds PRE_COST. An idle-timeout PRE adds nothing, and nothing on the maintenance lane
+is charged. Scrub RDs and the scrub write-back WR (write-queue entry 63) are not charged. The costs are taken from
+ACCT_COST at each accounting-window boundary, like the accounting unit's own copy. A fill RD is charged to the
+partition of the write it fills.
+
+A counter is read in two halves. Reading the low half returns bits [31:0] and latches bits [47:32] of the same
+sample. Reading any high half returns the value latched by the most recent low-half read, of any counter, in bits
+[15:0]. Software reads the low half and then the high half of one counter, with no other counter read between them,
+to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter. Events within two cycles of
+the clear may be counted or lost.
+
 Enable and bring-up
 -------------------
 
@@ -477,4 +588,5 @@ is ever replayed or invented by a reset.
 Limits of this release
 ----------------------
 
-Patrol scrub, the error log and the per-partition counters are not built, and their registers are not present.
+Patrol scrub is not built, so no scrub read or write-back is issued, and SOURCE 2 never appears in the error log.
+The maximum read latency per partition is not counted.

@@ -1,6 +1,7 @@
 rtl/qdc_pkg.sv
 rtl/qdc_gf256.sv
 rtl/qdc_tc_pkg.sv
+rtl/qdc_obs_pkg.sv
 rtl/qdc_addr_map.sv
 rtl/qdc_any_two.sv
 rtl/qdc_age_matrix.sv
@@ -11,10 +12,12 @@ rtl/qdc_bus_timer.sv
 rtl/qdc_ddrc.sv
 rtl/qdc_ecc_dec.sv
 rtl/qdc_ecc_enc.sv
+rtl/qdc_ecc_log.sv
 rtl/qdc_fe_read.sv
 rtl/qdc_fe_write.sv
 rtl/qdc_find_first.sv
 rtl/qdc_part_credit.sv
+rtl/qdc_perf_counters.sv
 rtl/qdc_phy_if.sv
 rtl/qdc_ram_1r1w.sv
 rtl/qdc_rank_timer.sv

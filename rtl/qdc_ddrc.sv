@@ -1,6 +1,7 @@
 // DDR5 RDIMM subchannel controller top level.
 module qdc_ddrc
   import qdc_pkg::*;
+  import qdc_obs_pkg::*;
 (
   input  logic                              clk,
   input  logic                              rst_ni,
@@ -100,6 +101,18 @@ module qdc_ddrc
   logic          phy_fatal;
   logic          wq_regs_poisoned_fill;
   qdc_dec_out_t  dec_out;
+  qdc_log_t               log_regs;
+  logic                   log_regs_ce_threshold;
+  qdc_log_clear_t         regs_log_clear;
+  logic [ECC_COUNT_W-1:0] regs_log_threshold;
+  logic                   regs_perf_clear;
+  logic [APB_ADDR_W-1:0]  regs_perf_addr;
+  logic                   regs_perf_read_low;
+  logic [APB_DATA_W-1:0]  perf_regs_rdata;
+  logic                   acct_window_end;
+
+  // Every cycle is a window boundary until the accounting unit drives it.
+  assign acct_window_end = 1'b1;
 
   qdc_regs u_regs (
     .clk_i                 (clk),
@@ -119,9 +132,16 @@ module qdc_ddrc
     .init_done_i           (ref_sched_init_done),
     .phy_fatal_i           (phy_fatal),
     .ue_event_i            (dec_out.valid & dec_out.ue),
-    .ce_event_i            (dec_out.valid & dec_out.ce),
     .poisoned_fill_i       (wq_regs_poisoned_fill),
-    .acct_regs_window_end_i(1'b1),
+    .acct_regs_window_end_i(acct_window_end),
+    .log_regs_i            (log_regs),
+    .log_regs_ce_threshold_i(log_regs_ce_threshold),
+    .regs_log_clear_o      (regs_log_clear),
+    .regs_log_threshold_o  (regs_log_threshold),
+    .regs_perf_clear_o     (regs_perf_clear),
+    .regs_perf_addr_o      (regs_perf_addr),
+    .regs_perf_read_low_o  (regs_perf_read_low),
+    .perf_regs_rdata_i     (perf_regs_rdata),
     .cfg_o                 (cfg),
     .part_cfg_o            (part_cfg),
     .irq_o                 (irq)
@@ -343,6 +363,9 @@ module qdc_ddrc
 
   // PHY INTERFACE AND ECC
   qdc_burst_t          phy_dec_burst;
+  qdc_dram_addr_t      phy_dec_addr;
+  qdc_dram_addr_t      dec_log_addr;
+  logic                dec_log_lost;
   logic                enc_phy_valid;
   logic [BURST_W-1:0]  enc_phy_burst;
 
@@ -369,6 +392,7 @@ module qdc_ddrc
     .phy_rddata_valid_i(phy_rddata_valid),
     .phy_rddata_i      (phy_rddata),
     .phy_dec_burst_o   (phy_dec_burst),
+    .phy_dec_addr_o    (phy_dec_addr),
     .phy_fatal_o       (phy_fatal)
   );
 
@@ -384,7 +408,40 @@ module qdc_ddrc
     .clk_i          (clk),
     .rst_ni         (rst_core_n),
     .phy_dec_burst_i(phy_dec_burst),
-    .dec_out_o      (dec_out)
+    .phy_dec_addr_i (phy_dec_addr),
+    .dec_out_o      (dec_out),
+    .dec_log_addr_o (dec_log_addr),
+    .dec_log_lost_o (dec_log_lost)
+  );
+
+  // ERROR LOG AND COUNTERS
+  qdc_ecc_log u_ecc_log (
+    .clk_i                  (clk),
+    .rst_ni                 (rst_core_n),
+    .dec_out_i              (dec_out),
+    .dec_log_addr_i         (dec_log_addr),
+    .dec_log_lost_i         (dec_log_lost),
+    .regs_log_clear_i       (regs_log_clear),
+    .regs_log_threshold_i   (regs_log_threshold),
+    .log_regs_o             (log_regs),
+    .log_regs_ce_threshold_o(log_regs_ce_threshold)
+  );
+
+  qdc_perf_counters u_perf_counters (
+    .clk_i                 (clk),
+    .rst_ni                (rst_core_n),
+    .cfg_i                 (cfg),
+    .acct_perf_window_end_i(acct_window_end),
+    .fe_perf_rd_accept_i   (s_axi_arvalid && s_axi_arready),
+    .fe_perf_rd_part_i     (s_axi_aruser),
+    .fe_perf_wr_accept_i   (s_axi_awvalid && s_axi_awready),
+    .fe_perf_wr_part_i     (s_axi_awuser),
+    .tc_issue_i            (tc_issue),
+    .part_capped_i         (part_order.capped),
+    .regs_perf_clear_i     (regs_perf_clear),
+    .regs_perf_addr_i      (regs_perf_addr),
+    .regs_perf_read_low_i  (regs_perf_read_low),
+    .perf_regs_rdata_o     (perf_regs_rdata)
   );
 
 endmodule

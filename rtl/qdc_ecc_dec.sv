@@ -3,10 +3,13 @@ module qdc_ecc_dec
   import qdc_pkg::*;
   import qdc_gf256::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  qdc_burst_t   phy_dec_burst_i,
-    output qdc_dec_out_t dec_out_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  qdc_burst_t     phy_dec_burst_i,
+    input  qdc_dram_addr_t phy_dec_addr_i,
+    output qdc_dec_out_t   dec_out_o,
+    output qdc_dram_addr_t dec_log_addr_o,
+    output logic           dec_log_lost_o
 );
 
   localparam int unsigned NIBBLE_W = GF_W / 2;
@@ -53,12 +56,13 @@ module qdc_ecc_dec
     end
   end
 
-  logic                                       valid_s1_q;
-  qdc_rd_tag_t                                tag_s1_q;
-  logic                                       phy_error_s1_q;
-  gf_t         [NUM_CW-1:0]                   syndrome1_s1_q;
-  gf_t         [NUM_CW-1:0]                   syndrome2_s1_q;
-  gf_t         [NUM_CW-1:0][NUM_DATA_DEV-1:0] data_s1_q;
+  logic                                          valid_s1_q;
+  qdc_rd_tag_t                                   tag_s1_q;
+  qdc_dram_addr_t                                addr_s1_q;
+  logic                                          phy_error_s1_q;
+  gf_t            [NUM_CW-1:0]                   syndrome1_s1_q;
+  gf_t            [NUM_CW-1:0]                   syndrome2_s1_q;
+  gf_t            [NUM_CW-1:0][NUM_DATA_DEV-1:0] data_s1_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -71,6 +75,7 @@ module qdc_ecc_dec
   always_ff @(posedge clk_i) begin
     if (phy_dec_burst_i.valid) begin
       tag_s1_q       <= phy_dec_burst_i.tag;
+      addr_s1_q      <= phy_dec_addr_i;
       phy_error_s1_q <= phy_dec_burst_i.phy_error;
       syndrome1_s1_q <= syndrome1_s1;
       syndrome2_s1_q <= syndrome2_s1;
@@ -149,13 +154,15 @@ module qdc_ecc_dec
 
   // OUTPUT REGISTER
   // An uncorrectable line leaves with the data as read.
-  logic                         dec_valid_q;
-  qdc_rd_tag_t                  dec_tag_q;
-  logic                         dec_ce_q;
-  logic                         dec_ue_q;
-  logic        [  DEVICE_W-1:0] dec_device_q;
-  logic        [    2*GF_W-1:0] dec_syndrome_q;
-  logic        [AXI_DATA_W-1:0] dec_data_q;
+  logic                            dec_valid_q;
+  qdc_rd_tag_t                     dec_tag_q;
+  qdc_dram_addr_t                  dec_addr_q;
+  logic                            dec_lost_q;
+  logic                            dec_ce_q;
+  logic                            dec_ue_q;
+  logic           [  DEVICE_W-1:0] dec_device_q;
+  logic           [    2*GF_W-1:0] dec_syndrome_q;
+  logic           [AXI_DATA_W-1:0] dec_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -168,6 +175,8 @@ module qdc_ecc_dec
   always_ff @(posedge clk_i) begin
     if (valid_s1_q) begin
       dec_tag_q      <= tag_s1_q;
+      dec_addr_q     <= addr_s1_q;
+      dec_lost_q     <= phy_error_s1_q;
       dec_ce_q       <= ce_s2;
       dec_ue_q       <= ue_s2;
       dec_device_q   <= device_s2;
@@ -183,5 +192,7 @@ module qdc_ecc_dec
   assign dec_out_o.device   = dec_device_q;
   assign dec_out_o.syndrome = dec_syndrome_q;
   assign dec_out_o.data     = dec_data_q;
+  assign dec_log_addr_o     = dec_addr_q;
+  assign dec_log_lost_o     = dec_lost_q;
 
 endmodule

@@ -2,38 +2,39 @@
 module qdc_phy_if
   import qdc_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // Only the CL, CWL and read latency fields are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_cfg_t                                    cfg_i,
+    input  qdc_cfg_t                                       cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  qdc_issue_t                                  tc_issue_i        [NUM_LANE],
+    input  qdc_issue_t                                     tc_issue_i        [NUM_LANE],
     // command lanes
-    output logic        [                 NUM_LANE-1:0] phy_cmd_valid_o,
-    output logic        [          NUM_LANE*SLOT_W-1:0] phy_cmd_slot_o,
-    output logic        [NUM_LANE*$bits(qdc_cmd_e)-1:0] phy_cmd_code_o,
-    output logic        [          NUM_LANE*RANK_W-1:0] phy_cmd_rank_o,
-    output logic        [            NUM_LANE*BG_W-1:0] phy_cmd_bg_o,
-    output logic        [            NUM_LANE*BA_W-1:0] phy_cmd_ba_o,
-    output logic        [           NUM_LANE*ROW_W-1:0] phy_cmd_row_o,
-    output logic        [      NUM_LANE*DRAM_COL_W-1:0] phy_cmd_col_o,
-    output logic        [                 NUM_LANE-1:0] phy_cmd_ap_o,
+    output logic           [                 NUM_LANE-1:0] phy_cmd_valid_o,
+    output logic           [          NUM_LANE*SLOT_W-1:0] phy_cmd_slot_o,
+    output logic           [NUM_LANE*$bits(qdc_cmd_e)-1:0] phy_cmd_code_o,
+    output logic           [          NUM_LANE*RANK_W-1:0] phy_cmd_rank_o,
+    output logic           [            NUM_LANE*BG_W-1:0] phy_cmd_bg_o,
+    output logic           [            NUM_LANE*BA_W-1:0] phy_cmd_ba_o,
+    output logic           [           NUM_LANE*ROW_W-1:0] phy_cmd_row_o,
+    output logic           [      NUM_LANE*DRAM_COL_W-1:0] phy_cmd_col_o,
+    output logic           [                 NUM_LANE-1:0] phy_cmd_ap_o,
     // write launch
-    output qdc_wdb_rd_t                                 phy_wq_wdb_rd_o,
+    output qdc_wdb_rd_t                                    phy_wq_wdb_rd_o,
     // The encoder valid is read only by the bound checker, which proves every launch carries data.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                        enc_phy_valid_i,
+    input  logic                                           enc_phy_valid_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [                  BURST_W-1:0] enc_phy_burst_i,
-    output logic                                        phy_wrdata_valid_o,
-    output logic        [                   SLOT_W-1:0] phy_wrdata_slot_o,
-    output logic        [                  BURST_W-1:0] phy_wrdata_o,
+    input  logic           [                  BURST_W-1:0] enc_phy_burst_i,
+    output logic                                           phy_wrdata_valid_o,
+    output logic           [                   SLOT_W-1:0] phy_wrdata_slot_o,
+    output logic           [                  BURST_W-1:0] phy_wrdata_o,
     // read capture
-    input  logic                                        phy_rddata_valid_i,
-    input  logic        [                  BURST_W-1:0] phy_rddata_i,
-    output qdc_burst_t                                  phy_dec_burst_o,
-    output logic                                        phy_fatal_o
+    input  logic                                           phy_rddata_valid_i,
+    input  logic           [                  BURST_W-1:0] phy_rddata_i,
+    output qdc_burst_t                                     phy_dec_burst_o,
+    output qdc_dram_addr_t                                 phy_dec_addr_o,
+    output logic                                           phy_fatal_o
 );
 
   localparam int unsigned CMD_W = $bits(qdc_cmd_e);
@@ -175,6 +176,7 @@ module qdc_phy_if
   typedef struct packed {
     logic [DUE_W-1:0] due;
     qdc_rd_tag_t      tag;
+    qdc_dram_addr_t   addr;  // for the error log
   } expect_t;
 
   logic    [DUE_W-1:0] cycle_q;
@@ -188,6 +190,13 @@ module qdc_phy_if
   assign rd_due = cycle_q + rd_latency + DUE_W'(rd_slot_sum[SLOT_W]);
   assign rd_expect.due = rd_due;
   assign rd_expect.tag = tc_issue_i[LANE_COL].tag;
+  assign rd_expect.addr = '{
+          rank: tc_issue_i[LANE_COL].rank,
+          bg: tc_issue_i[LANE_COL].bg,
+          ba: tc_issue_i[LANE_COL].ba,
+          row: tc_issue_i[LANE_COL].row,
+          col: tc_issue_i[LANE_COL].col
+      };
 
   // Expected-read FIFO
   expect_t [  EXP_DEPTH-1:0] expect_q;
@@ -247,10 +256,11 @@ module qdc_phy_if
   end
 
   // Burst to the decoder
-  logic                      dec_valid_q;
-  qdc_rd_tag_t               dec_tag_q;
-  logic                      dec_phy_error_q;
-  logic        [BURST_W-1:0] dec_data_q;
+  logic                         dec_valid_q;
+  qdc_rd_tag_t                  dec_tag_q;
+  qdc_dram_addr_t               dec_addr_q;
+  logic                         dec_phy_error_q;
+  logic           [BURST_W-1:0] dec_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -263,6 +273,7 @@ module qdc_phy_if
   always_ff @(posedge clk_i) begin
     if (expect_pop) begin
       dec_tag_q       <= expect_head.tag;
+      dec_addr_q      <= expect_head.addr;
       dec_phy_error_q <= fatal_drain;
     end
     if (burst_accept) begin
@@ -274,6 +285,7 @@ module qdc_phy_if
   assign phy_dec_burst_o.tag       = dec_tag_q;
   assign phy_dec_burst_o.phy_error = dec_phy_error_q;
   assign phy_dec_burst_o.data      = dec_data_q;
+  assign phy_dec_addr_o            = dec_addr_q;
   assign phy_fatal_o               = phy_fatal_q;
 
 endmodule

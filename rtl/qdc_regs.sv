@@ -1,6 +1,7 @@
 // Register file in the core clock domain, reached from APB through qdc_apb_slave.
 module qdc_regs
   import qdc_pkg::*;
+  import qdc_obs_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,  // core reset, synchronized to clk_i
@@ -27,12 +28,20 @@ module qdc_regs
     input logic init_done_i,
     input logic phy_fatal_i,
     input logic ue_event_i,
-    // Corrected reads raise no interrupt until a CE threshold exists.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic ce_event_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic poisoned_fill_i,
     input logic acct_regs_window_end_i,
+
+    // Error log
+    input  qdc_log_t                         log_regs_i,
+    input  logic                             log_regs_ce_threshold_i,
+    output qdc_log_clear_t                   regs_log_clear_o,
+    output logic           [ECC_COUNT_W-1:0] regs_log_threshold_o,
+
+    // Counters
+    output logic                  regs_perf_clear_o,
+    output logic [APB_ADDR_W-1:0] regs_perf_addr_o,
+    output logic                  regs_perf_read_low_o,
+    input  logic [APB_DATA_W-1:0] perf_regs_rdata_i,
 
     output qdc_cfg_t      cfg_o,
     output qdc_part_cfg_t part_cfg_o[NUM_PART],
@@ -153,6 +162,32 @@ module qdc_regs
     logic [6:0] floor_pct;
     logic [3:0] weight;
   } part_cfg_reg_t;
+
+  typedef struct packed {
+    logic [SYNDROME_W-1:0] syndrome;
+    logic [7:0]            reserved_high;
+    logic [DEVICE_W-1:0]   device;
+    logic                  reserved_low;
+    qdc_rtag_kind_e        source;
+    logic                  valid;
+  } ce_info_reg_t;
+
+  typedef struct packed {
+    logic [SYNDROME_W-1:0] syndrome;
+    logic [10:0]           reserved;
+    logic                  lost;
+    logic                  overflow;
+    qdc_rtag_kind_e        source;
+    logic                  valid;
+  } ue_info_reg_t;
+
+  typedef struct packed {
+    logic [APB_DATA_W-$bits(qdc_log_clear_t)-1:0] reserved;
+    logic                                         ue_log;
+    logic                                         ce_log;
+    logic                                         ue_count;
+    logic                                         ce_count;
+  } log_clear_reg_t;
 
   // LIMITS AND RESET VALUES
   localparam int unsigned CL_MIN = 32;
@@ -326,50 +361,55 @@ module qdc_regs
   end
 
   // DECODE
-  qdc_cfg_t                   cfg_q;
-  logic                       is_part_cfg;
-  logic          [PART_W-1:0] part_index;
-  logic                       mapped;
-  logic                       read_only;
-  logic                       locked;
-  logic                       value_error;
-  logic                       access_error;
-  logic                       write;
-  logic                       wr_ctrl;
-  logic                       wr_int_status;
-  logic                       wr_int_enable;
-  logic                       wr_tim_act;
-  logic                       wr_tim_cas;
-  logic                       wr_tim_ccd;
-  logic                       wr_tim_turn;
-  logic                       wr_tim_misc;
-  logic                       wr_tim_rfc;
-  logic                       wr_tim_refi;
-  logic                       wr_addr_map;
-  logic                       wr_hash_bg01;
-  logic                       wr_hash_bg2_ba0;
-  logic                       wr_hash_ba1_rank;
-  logic                       wr_sched_wm;
-  logic                       wr_sched_page;
-  logic                       wr_ref_cfg;
-  logic                       wr_rh_cfg;
-  logic                       wr_acct_window;
-  logic                       wr_acct_act_window;
-  logic                       wr_acct_cost;
-  logic                       wr_part_commit;
-  logic                       wr_part_cfg;
-  tim_cas_reg_t               wdata_cas;
-  logic [RH_THRESHOLD_W-1:0] wdata_threshold;
+  qdc_cfg_t                           cfg_q;
+  logic                               is_part_cfg;
+  logic          [        PART_W-1:0] part_index;
+  logic                               mapped;
+  logic                               read_only;
+  logic                               locked;
+  logic                               value_error;
+  logic                               access_error;
+  logic                               write;
+  logic                               wr_ctrl;
+  logic                               wr_int_status;
+  logic                               wr_int_enable;
+  logic                               wr_tim_act;
+  logic                               wr_tim_cas;
+  logic                               wr_tim_ccd;
+  logic                               wr_tim_turn;
+  logic                               wr_tim_misc;
+  logic                               wr_tim_rfc;
+  logic                               wr_tim_refi;
+  logic                               wr_addr_map;
+  logic                               wr_hash_bg01;
+  logic                               wr_hash_bg2_ba0;
+  logic                               wr_hash_ba1_rank;
+  logic                               wr_sched_wm;
+  logic                               wr_sched_page;
+  logic                               wr_ref_cfg;
+  logic                               wr_rh_cfg;
+  logic                               wr_acct_window;
+  logic                               wr_acct_act_window;
+  logic                               wr_acct_cost;
+  logic                               wr_part_commit;
+  logic                               wr_part_cfg;
+  logic                               wr_ce_threshold;
+  logic                               wr_log_clear;
+  logic                               wr_perf_ctrl;
+  logic                               is_perf;
+  tim_cas_reg_t                       wdata_cas;
+  logic          [RH_THRESHOLD_W-1:0] wdata_threshold;
   // Reserved bits of the write data are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  addr_map_reg_t              wdata_map;
-  sched_wm_reg_t              wdata_wm;
+  addr_map_reg_t                      wdata_map;
+  sched_wm_reg_t                      wdata_wm;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign is_part_cfg = (apb_regs_addr[APB_ADDR_W-1:PART_IDX_LSB+PART_W] ==
                         REG_PART_CFG0[APB_ADDR_W-1:PART_IDX_LSB+PART_W]) &&
                        (apb_regs_addr[PART_IDX_LSB-1:0] == '0);
   assign part_index = apb_regs_addr[PART_IDX_LSB+:PART_W];
+  assign is_perf = perf_mapped(apb_regs_addr);
   assign wdata_cas = tim_cas_reg_t'(apb_regs_wdata);
   assign wdata_threshold = apb_regs_wdata[RH_THRESHOLD_W-1:0];
   assign wdata_map = addr_map_reg_t'(apb_regs_wdata);
@@ -387,7 +427,13 @@ module qdc_regs
       REG_ADDR_MAP, REG_HASH_BG01, REG_HASH_BG2_BA0, REG_HASH_BA1_RANK: locked = cfg_q.enable;
       REG_SCHED_WM, REG_SCHED_PAGE, REG_REF_CFG, REG_RH_CFG: ;
       REG_ACCT_WINDOW, REG_ACCT_ACT_WINDOW, REG_ACCT_COST, REG_PART_COMMIT: ;
-      default: mapped = is_part_cfg;
+      REG_ECC_CE_THRESHOLD, REG_ECC_LOG_CLEAR, REG_PERF_CTRL: ;
+      REG_ECC_CE_COUNT, REG_ECC_UE_COUNT, REG_ECC_CE_ADDR, REG_ECC_CE_INFO: read_only = 1'b1;
+      REG_ECC_UE_ADDR, REG_ECC_UE_INFO: read_only = 1'b1;
+      default: begin
+        mapped    = is_part_cfg || is_perf;
+        read_only = is_perf;
+      end
     endcase
   end
 
@@ -434,6 +480,9 @@ module qdc_regs
   assign wr_acct_cost = write && (apb_regs_addr == REG_ACCT_COST);
   assign wr_part_commit = write && (apb_regs_addr == REG_PART_COMMIT);
   assign wr_part_cfg = write && is_part_cfg;
+  assign wr_ce_threshold = write && (apb_regs_addr == REG_ECC_CE_THRESHOLD);
+  assign wr_log_clear = write && (apb_regs_addr == REG_ECC_LOG_CLEAR);
+  assign wr_perf_ctrl = write && (apb_regs_addr == REG_PERF_CTRL);
 
   // CONFIGURATION
   // Reserved bits of the write data are dropped.
@@ -636,6 +685,7 @@ module qdc_regs
   always_comb begin
     int_event                    = '0;
     int_event[INT_UE]            = ue_event_i;
+    int_event[INT_CE_THRESHOLD]  = log_regs_ce_threshold_i;
     int_event[INT_POISONED_FILL] = poisoned_fill_i;
     int_event[INT_PHY_FATAL]     = phy_fatal_i && !phy_fatal_q;
   end
@@ -657,6 +707,36 @@ module qdc_regs
       if (wr_int_enable) begin
         int_enable_q <= apb_regs_wdata[NUM_INT-1:0];
       end
+    end
+  end
+
+  // ERROR LOG AND COUNTER CONTROL
+  logic           [ECC_COUNT_W-1:0] ce_threshold_q;
+  qdc_log_clear_t                   log_clear_q;
+  logic                             perf_clear_q;
+  // Reserved bits of the write data are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  log_clear_reg_t                   wdata_log_clear;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wdata_log_clear = log_clear_reg_t'(apb_regs_wdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ce_threshold_q <= '0;
+      log_clear_q    <= '0;
+      perf_clear_q   <= 1'b0;
+    end else begin
+      if (wr_ce_threshold) begin
+        ce_threshold_q <= apb_regs_wdata[ECC_COUNT_W-1:0];
+      end
+      log_clear_q <= '{
+          ce_count: wr_log_clear && wdata_log_clear.ce_count,
+          ue_count: wr_log_clear && wdata_log_clear.ue_count,
+          ce_log: wr_log_clear && wdata_log_clear.ce_log,
+          ue_log: wr_log_clear && wdata_log_clear.ue_log
+      };
+      perf_clear_q <= wr_perf_ctrl && apb_regs_wdata[0];
     end
   end
 
@@ -776,8 +856,33 @@ module qdc_regs
           act_cost: cfg_q.acct.act_cost
       };
       REG_PART_COMMIT: rdata = APB_DATA_W'(commit_pending_q);
+      REG_ECC_CE_COUNT: rdata = APB_DATA_W'(log_regs_i.ce_count);
+      REG_ECC_UE_COUNT: rdata = APB_DATA_W'(log_regs_i.ue_count);
+      REG_ECC_CE_THRESHOLD: rdata = APB_DATA_W'(ce_threshold_q);
+      REG_ECC_CE_ADDR: rdata = APB_DATA_W'(log_regs_i.ce_addr);
+      REG_ECC_CE_INFO:
+      rdata = ce_info_reg_t'{
+          syndrome: log_regs_i.ce_syndrome,
+          reserved_high: '0,
+          device: log_regs_i.ce_device,
+          reserved_low: '0,
+          source: log_regs_i.ce_source,
+          valid: log_regs_i.ce_valid
+      };
+      REG_ECC_UE_ADDR: rdata = APB_DATA_W'(log_regs_i.ue_addr);
+      REG_ECC_UE_INFO:
+      rdata = ue_info_reg_t'{
+          syndrome: log_regs_i.ue_syndrome,
+          reserved: '0,
+          lost: log_regs_i.ue_lost,
+          overflow: log_regs_i.ue_overflow,
+          source: log_regs_i.ue_source,
+          valid: log_regs_i.ue_valid
+      };
       default: begin
-        if (is_part_cfg) begin
+        if (is_perf) begin
+          rdata = perf_regs_rdata_i;
+        end else if (is_part_cfg) begin
           rdata = part_cfg_reg_t'{
               act_limit: part_read.act_limit,
               reserve: part_read.reserve,
@@ -801,8 +906,16 @@ module qdc_regs
   end
 
   // OUTPUTS
-  assign cfg_o      = cfg_q;
+  assign cfg_o = cfg_q;
   assign part_cfg_o = part_active_q;
-  assign irq_o      = irq_q;
+  assign irq_o = irq_q;
+
+  assign regs_log_clear_o = log_clear_q;
+  assign regs_log_threshold_o = ce_threshold_q;
+  assign regs_perf_clear_o = perf_clear_q;
+  assign regs_perf_addr_o = apb_regs_addr;
+  // The low half is sampled in the access cycle, so its snapshot strobe is too.
+  assign regs_perf_read_low_o = access && !apb_regs_write && is_perf &&
+      !apb_regs_addr[PERF_HALF_BIT];
 
 endmodule

@@ -30,6 +30,26 @@
 #define QDC_REG_PART_COMMIT      0x07Cu
 #define QDC_REG_PART_CFG0        0x080u
 #define QDC_REG_PART_CFG(p)      (QDC_REG_PART_CFG0 + 4u * (uint32_t)(p))
+#define QDC_REG_ECC_CE_COUNT     0x100u
+#define QDC_REG_ECC_UE_COUNT     0x104u
+#define QDC_REG_ECC_CE_THRESHOLD 0x108u
+#define QDC_REG_ECC_LOG_CLEAR    0x10Cu
+#define QDC_REG_ECC_CE_ADDR      0x110u
+#define QDC_REG_ECC_CE_INFO      0x114u
+#define QDC_REG_ECC_UE_ADDR      0x118u
+#define QDC_REG_ECC_UE_INFO      0x11Cu
+#define QDC_REG_PERF_CTRL        0x200u
+#define QDC_REG_PERF_BASE        0x400u
+
+/* Counter c of partition p, low half; the high half is 4 bytes above */
+#define QDC_PERF_READS           0u
+#define QDC_PERF_WRITES          1u
+#define QDC_PERF_DRAM_TIME       2u
+#define QDC_PERF_ACTS            3u
+#define QDC_PERF_CAPPED          4u
+#define QDC_NUM_PERF             5u
+#define QDC_REG_PERF_LOW(p, c)   (QDC_REG_PERF_BASE + 64u * (uint32_t)(p) + 8u * (uint32_t)(c))
+#define QDC_REG_PERF_HIGH(p, c)  (QDC_REG_PERF_LOW(p, c) + 4u)
 
 #define QDC_NUM_PART             16u
 #define QDC_VERSION_VALUE        0x00010000u
@@ -261,5 +281,75 @@
 #define QDC_PART_CFG_ACT_LIMIT_WIDTH  8u
 #define QDC_PART_CFG_ACT_LIMIT_MASK   QDC_FIELD(QDC_PART_CFG_ACT_LIMIT)
 #define QDC_RESERVE_SUM_MAX           60u
+
+/* ECC_CE_COUNT and ECC_UE_COUNT, read only, saturating */
+#define QDC_ECC_COUNT_SHIFT            0u
+#define QDC_ECC_COUNT_WIDTH            16u
+#define QDC_ECC_COUNT_MASK             QDC_FIELD(QDC_ECC_COUNT)
+
+/* ECC_CE_THRESHOLD, zero never raises INT_STATUS.CE_THRESHOLD */
+#define QDC_ECC_CE_THRESHOLD_SHIFT     0u
+#define QDC_ECC_CE_THRESHOLD_WIDTH     16u
+#define QDC_ECC_CE_THRESHOLD_MASK      QDC_FIELD(QDC_ECC_CE_THRESHOLD)
+
+/* ECC_LOG_CLEAR, write one to clear, reads zero */
+#define QDC_ECC_LOG_CLEAR_CE_COUNT_SHIFT  0u
+#define QDC_ECC_LOG_CLEAR_CE_COUNT_WIDTH  1u
+#define QDC_ECC_LOG_CLEAR_CE_COUNT_MASK   QDC_FIELD(QDC_ECC_LOG_CLEAR_CE_COUNT)
+#define QDC_ECC_LOG_CLEAR_UE_COUNT_SHIFT  1u
+#define QDC_ECC_LOG_CLEAR_UE_COUNT_WIDTH  1u
+#define QDC_ECC_LOG_CLEAR_UE_COUNT_MASK   QDC_FIELD(QDC_ECC_LOG_CLEAR_UE_COUNT)
+#define QDC_ECC_LOG_CLEAR_CE_LOG_SHIFT    2u
+#define QDC_ECC_LOG_CLEAR_CE_LOG_WIDTH    1u
+#define QDC_ECC_LOG_CLEAR_CE_LOG_MASK     QDC_FIELD(QDC_ECC_LOG_CLEAR_CE_LOG)
+#define QDC_ECC_LOG_CLEAR_UE_LOG_SHIFT    3u
+#define QDC_ECC_LOG_CLEAR_UE_LOG_WIDTH    1u
+#define QDC_ECC_LOG_CLEAR_UE_LOG_MASK     QDC_FIELD(QDC_ECC_LOG_CLEAR_UE_LOG)
+
+/* ECC_CE_ADDR and ECC_UE_ADDR, read only, DRAM address of the line */
+#define QDC_ECC_ADDR_COL_SHIFT         0u
+#define QDC_ECC_ADDR_COL_WIDTH         7u
+#define QDC_ECC_ADDR_COL_MASK          QDC_FIELD(QDC_ECC_ADDR_COL)
+#define QDC_ECC_ADDR_ROW_SHIFT         7u
+#define QDC_ECC_ADDR_ROW_WIDTH         16u
+#define QDC_ECC_ADDR_ROW_MASK          QDC_FIELD(QDC_ECC_ADDR_ROW)
+#define QDC_ECC_ADDR_BA_SHIFT          23u
+#define QDC_ECC_ADDR_BA_WIDTH          2u
+#define QDC_ECC_ADDR_BA_MASK           QDC_FIELD(QDC_ECC_ADDR_BA)
+#define QDC_ECC_ADDR_BG_SHIFT          25u
+#define QDC_ECC_ADDR_BG_WIDTH          3u
+#define QDC_ECC_ADDR_BG_MASK           QDC_FIELD(QDC_ECC_ADDR_BG)
+#define QDC_ECC_ADDR_RANK_SHIFT        28u
+#define QDC_ECC_ADDR_RANK_WIDTH        1u
+#define QDC_ECC_ADDR_RANK_MASK         QDC_FIELD(QDC_ECC_ADDR_RANK)
+
+/* ECC_CE_INFO and ECC_UE_INFO, read only */
+#define QDC_ECC_INFO_VALID_SHIFT       0u
+#define QDC_ECC_INFO_VALID_WIDTH       1u
+#define QDC_ECC_INFO_VALID_MASK        QDC_FIELD(QDC_ECC_INFO_VALID)
+#define QDC_ECC_INFO_SOURCE_SHIFT      1u
+#define QDC_ECC_INFO_SOURCE_WIDTH      2u
+#define QDC_ECC_INFO_SOURCE_MASK       QDC_FIELD(QDC_ECC_INFO_SOURCE)
+#define QDC_ECC_INFO_OVERFLOW_SHIFT    3u  /* UE only */
+#define QDC_ECC_INFO_OVERFLOW_WIDTH    1u
+#define QDC_ECC_INFO_OVERFLOW_MASK     QDC_FIELD(QDC_ECC_INFO_OVERFLOW)
+#define QDC_ECC_INFO_LOST_SHIFT        4u  /* UE only */
+#define QDC_ECC_INFO_LOST_WIDTH        1u
+#define QDC_ECC_INFO_LOST_MASK         QDC_FIELD(QDC_ECC_INFO_LOST)
+#define QDC_ECC_INFO_DEVICE_SHIFT      4u  /* CE only */
+#define QDC_ECC_INFO_DEVICE_WIDTH      4u
+#define QDC_ECC_INFO_DEVICE_MASK       QDC_FIELD(QDC_ECC_INFO_DEVICE)
+#define QDC_ECC_INFO_SYNDROME_SHIFT    16u
+#define QDC_ECC_INFO_SYNDROME_WIDTH    16u
+#define QDC_ECC_INFO_SYNDROME_MASK     QDC_FIELD(QDC_ECC_INFO_SYNDROME)
+
+#define QDC_ECC_SOURCE_HOST            0u
+#define QDC_ECC_SOURCE_FILL            1u
+#define QDC_ECC_SOURCE_SCRUB           2u
+
+/* PERF_CTRL, write one to clear every counter, reads zero */
+#define QDC_PERF_CTRL_CLEAR_SHIFT      0u
+#define QDC_PERF_CTRL_CLEAR_WIDTH      1u
+#define QDC_PERF_CTRL_CLEAR_MASK       QDC_FIELD(QDC_PERF_CTRL_CLEAR)
 
 #endif /* QDC_REGS_H */

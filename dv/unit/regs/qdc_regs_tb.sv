@@ -1,6 +1,7 @@
 // Testbench top for the register file with flat ports for cocotb.
 module qdc_regs_tb
   import qdc_pkg::*;
+  import qdc_obs_pkg::*;
 (
     input logic clk,
     input logic rst_ni,
@@ -21,18 +22,49 @@ module qdc_regs_tb
     input logic init_done,
     input logic phy_fatal,
     input logic ue_event,
-    input logic ce_event,
     input logic poisoned_fill,
     input logic window_end,
+
+    input logic                              dec_valid,
+    input logic                              dec_ce,
+    input logic                              dec_ue,
+    input logic                              dec_lost,
+    input logic [                       1:0] dec_kind,
+    input logic [              DEVICE_W-1:0] dec_device,
+    input logic [            SYNDROME_W-1:0] dec_syndrome,
+    input logic [$bits(qdc_dram_addr_t)-1:0] dec_addr,
+
+    input logic                         rd_accept,
+    input logic [           PART_W-1:0] rd_part,
+    input logic                         wr_accept,
+    input logic [           PART_W-1:0] wr_part,
+    input logic [         NUM_PART-1:0] capped,
+    input logic [         NUM_LANE-1:0] issue_valid,
+    input logic [       NUM_LANE*4-1:0] issue_cmd,
+    input logic [  NUM_LANE*PART_W-1:0] issue_part,
+    input logic [         NUM_LANE-1:0] issue_charged,
+    input logic [       NUM_LANE*2-1:0] issue_kind,
+    input logic [NUM_LANE*RQ_IDX_W-1:0] issue_idx,
 
     output logic [              $bits(qdc_cfg_t)-1:0] cfg,
     output logic [NUM_PART*$bits(qdc_part_cfg_t)-1:0] part_cfg,
     output logic                                      irq
 );
 
-  logic          rst_core_n;
-  qdc_cfg_t      cfg_struct;
-  qdc_part_cfg_t part_cfg_array[NUM_PART];
+  logic                             rst_core_n;
+  qdc_cfg_t                         cfg_struct;
+  qdc_part_cfg_t                    part_cfg_array        [NUM_PART];
+
+  qdc_log_t                         log_regs;
+  logic                             log_regs_ce_threshold;
+  qdc_log_clear_t                   regs_log_clear;
+  logic           [ECC_COUNT_W-1:0] regs_log_threshold;
+  logic                             regs_perf_clear;
+  logic           [ APB_ADDR_W-1:0] regs_perf_addr;
+  logic                             regs_perf_read_low;
+  logic           [ APB_DATA_W-1:0] perf_regs_rdata;
+  qdc_dec_out_t                     dec_out;
+  qdc_issue_t                       issue                 [NUM_LANE];
 
   qdc_reset_sync u_core_reset_sync (
       .clk_i (clk),
@@ -41,32 +73,92 @@ module qdc_regs_tb
   );
 
   qdc_regs u_regs (
-      .clk_i                 (clk),
-      .rst_ni                (rst_core_n),
-      .pclk_i                (pclk),
-      .prst_ni               (prst_ni),
-      .psel_i                (s_apb_psel),
-      .penable_i             (s_apb_penable),
-      .pwrite_i              (s_apb_pwrite),
-      .paddr_i               (s_apb_paddr),
-      .pwdata_i              (s_apb_pwdata),
-      .pstrb_i               (s_apb_pstrb),
-      .pprot_i               (s_apb_pprot),
-      .prdata_o              (s_apb_prdata),
-      .pready_o              (s_apb_pready),
-      .pslverr_o             (s_apb_pslverr),
-      .init_done_i           (init_done),
-      .phy_fatal_i           (phy_fatal),
-      .ue_event_i            (ue_event),
-      .ce_event_i            (ce_event),
-      .poisoned_fill_i       (poisoned_fill),
-      .acct_regs_window_end_i(window_end),
-      .cfg_o                 (cfg_struct),
-      .part_cfg_o            (part_cfg_array),
-      .irq_o                 (irq)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_core_n),
+      .pclk_i                 (pclk),
+      .prst_ni                (prst_ni),
+      .psel_i                 (s_apb_psel),
+      .penable_i              (s_apb_penable),
+      .pwrite_i               (s_apb_pwrite),
+      .paddr_i                (s_apb_paddr),
+      .pwdata_i               (s_apb_pwdata),
+      .pstrb_i                (s_apb_pstrb),
+      .pprot_i                (s_apb_pprot),
+      .prdata_o               (s_apb_prdata),
+      .pready_o               (s_apb_pready),
+      .pslverr_o              (s_apb_pslverr),
+      .init_done_i            (init_done),
+      .phy_fatal_i            (phy_fatal),
+      .ue_event_i             (ue_event || (dec_valid && dec_ue)),
+      .poisoned_fill_i        (poisoned_fill),
+      .acct_regs_window_end_i (window_end),
+      .log_regs_i             (log_regs),
+      .log_regs_ce_threshold_i(log_regs_ce_threshold),
+      .regs_log_clear_o       (regs_log_clear),
+      .regs_log_threshold_o   (regs_log_threshold),
+      .regs_perf_clear_o      (regs_perf_clear),
+      .regs_perf_addr_o       (regs_perf_addr),
+      .regs_perf_read_low_o   (regs_perf_read_low),
+      .perf_regs_rdata_i      (perf_regs_rdata),
+      .cfg_o                  (cfg_struct),
+      .part_cfg_o             (part_cfg_array),
+      .irq_o                  (irq)
   );
 
   assign cfg = cfg_struct;
+
+  // ERROR LOG
+  always_comb begin
+    dec_out          = '0;
+    dec_out.valid    = dec_valid;
+    dec_out.tag.kind = qdc_rtag_kind_e'(dec_kind);
+    dec_out.ce       = dec_ce;
+    dec_out.ue       = dec_ue;
+    dec_out.device   = dec_device;
+    dec_out.syndrome = dec_syndrome;
+  end
+
+  qdc_ecc_log u_ecc_log (
+      .clk_i                  (clk),
+      .rst_ni                 (rst_core_n),
+      .dec_out_i              (dec_out),
+      .dec_log_addr_i         (qdc_dram_addr_t'(dec_addr)),
+      .dec_log_lost_i         (dec_lost),
+      .regs_log_clear_i       (regs_log_clear),
+      .regs_log_threshold_i   (regs_log_threshold),
+      .log_regs_o             (log_regs),
+      .log_regs_ce_threshold_o(log_regs_ce_threshold)
+  );
+
+  // COUNTERS
+  always_comb begin
+    for (int unsigned lane = 0; lane < NUM_LANE; lane++) begin
+      issue[lane]          = '0;
+      issue[lane].valid    = issue_valid[lane];
+      issue[lane].cmd      = qdc_cmd_e'(issue_cmd[lane*4+:4]);
+      issue[lane].part     = issue_part[lane*PART_W+:PART_W];
+      issue[lane].charged  = issue_charged[lane];
+      issue[lane].tag.kind = qdc_rtag_kind_e'(issue_kind[lane*2+:2]);
+      issue[lane].idx      = issue_idx[lane*RQ_IDX_W+:RQ_IDX_W];
+    end
+  end
+
+  qdc_perf_counters u_perf_counters (
+      .clk_i                 (clk),
+      .rst_ni                (rst_core_n),
+      .cfg_i                 (cfg_struct),
+      .acct_perf_window_end_i(window_end),
+      .fe_perf_rd_accept_i   (rd_accept),
+      .fe_perf_rd_part_i     (rd_part),
+      .fe_perf_wr_accept_i   (wr_accept),
+      .fe_perf_wr_part_i     (wr_part),
+      .tc_issue_i            (issue),
+      .part_capped_i         (capped),
+      .regs_perf_clear_i     (regs_perf_clear),
+      .regs_perf_addr_i      (regs_perf_addr),
+      .regs_perf_read_low_i  (regs_perf_read_low),
+      .perf_regs_rdata_o     (perf_regs_rdata)
+  );
 
   for (genvar part = 0; part < NUM_PART; part++) begin : g_part
     assign part_cfg[part*$bits(qdc_part_cfg_t)+:$bits(qdc_part_cfg_t)] = part_cfg_array[part];

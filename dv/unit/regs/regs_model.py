@@ -20,7 +20,7 @@ class Field:
 class Register:
     name: str
     offset: int
-    access: str  # RW, RWL (locked while enabled), RO, W1C, STAGED
+    access: str  # RW, RWL (locked while enabled), RO, W1C, STAGED, COMMIT, WO (reads zero)
     fields: list[Field] = field(default_factory=list)
 
     @property
@@ -117,6 +117,34 @@ REGISTERS = [
     Register("PART_COMMIT", 0x07C, "COMMIT", [Field("commit", 0, 1, 0)]),
 ]
 
+REGISTERS += [
+    Register("ECC_CE_COUNT", 0x100, "RO", [Field("count", 0, 16, 0)]),
+    Register("ECC_UE_COUNT", 0x104, "RO", [Field("count", 0, 16, 0)]),
+    Register("ECC_CE_THRESHOLD", 0x108, "RW", [Field("threshold", 0, 16, 0)]),
+    Register("ECC_LOG_CLEAR", 0x10C, "WO", [
+        Field("ce_count", 0, 1, 0),
+        Field("ue_count", 1, 1, 0),
+        Field("ce_log", 2, 1, 0),
+        Field("ue_log", 3, 1, 0),
+    ]),
+    Register("ECC_CE_ADDR", 0x110, "RO", [Field("addr", 0, 29, 0)]),
+    Register("ECC_CE_INFO", 0x114, "RO", [
+        Field("valid", 0, 1, 0),
+        Field("source", 1, 2, 0),
+        Field("device", 4, 4, 0),
+        Field("syndrome", 16, 16, 0),
+    ]),
+    Register("ECC_UE_ADDR", 0x118, "RO", [Field("addr", 0, 29, 0)]),
+    Register("ECC_UE_INFO", 0x11C, "RO", [
+        Field("valid", 0, 1, 0),
+        Field("source", 1, 2, 0),
+        Field("overflow", 3, 1, 0),
+        Field("lost", 4, 1, 0),
+        Field("syndrome", 16, 16, 0),
+    ]),
+    Register("PERF_CTRL", 0x200, "WO", [Field("clear", 0, 1, 0)]),
+]
+
 NUM_PART = 16
 PART_FIELDS = [
     Field("weight", 0, 4, 1),
@@ -127,6 +155,164 @@ PART_FIELDS = [
 ]
 for _part in range(NUM_PART):
     REGISTERS.append(Register(f"PART_CFG{_part}", 0x080 + 4 * _part, "STAGED", list(PART_FIELDS)))
+
+# Per-partition counters, not in REGISTERS because there are 160 words
+PERF_BASE = 0x400
+PERF_NAMES = ["reads", "writes", "dram_time", "acts", "capped"]
+PERF_WIDTH = 48
+RD_WR_COST = 8
+ECC_COUNT_MAX = 0xFFFF
+SOURCE_HOST, SOURCE_FILL, SOURCE_SCRUB = 0, 1, 2
+CMD_ACT, CMD_RD, CMD_WR, CMD_PRE = 1, 2, 3, 4
+WQ_SCRUB_IDX = 63
+CHARGED_LANES = (0, 1, 2)
+
+
+def perf_offset(part, index, high=False):
+    return PERF_BASE + 64 * part + 8 * index + (4 if high else 0)
+
+
+def perf_decode(offset):
+    """Return (part, index, high) for a mapped counter word, else None."""
+    if not PERF_BASE <= offset < PERF_BASE + 64 * NUM_PART or offset & 3:
+        return None
+    index = (offset >> 3) & 7
+    if index >= len(PERF_NAMES):
+        return None
+    return (offset >> 6) & 0xF, index, bool(offset & 4)
+
+
+def dram_addr(rank, bg, ba, row, col):
+    """Packed line DRAM address as in ECC_CE_ADDR and ECC_UE_ADDR."""
+    return (rank << 28) | (bg << 25) | (ba << 23) | (row << 7) | col
+
+
+def line_address(logged, row_bits, two_ranks, masks):
+    """Map a logged DRAM address back to the line address (byte address >> 6)."""
+    col = logged & 0x7F
+    row = (logged >> 7) & 0xFFFF
+    ba = (logged >> 23) & 3
+    bg = (logged >> 25) & 7
+    rank = (logged >> 28) & 1
+
+    def parity(mask):
+        return bin(row & mask).count("1") & 1
+
+    bg ^= parity(masks["bg0"]) | parity(masks["bg1"]) << 1 | parity(masks["bg2"]) << 2
+    ba ^= parity(masks["ba0"]) | parity(masks["ba1"]) << 1
+    if two_ranks:
+        rank ^= parity(masks["rank"])
+    line = bg | col << 3 | ba << 10 | row << 12
+    if two_ranks:
+        line |= rank << (12 + row_bits)
+    return line
+
+
+class ErrorLog:
+    """Counts and captures of the error log."""
+
+    def __init__(self):
+        self.ce_count = 0
+        self.ue_count = 0
+        self.ce = None  # (source, device, syndrome, addr)
+        self.ue = None  # (source, syndrome, addr, lost)
+        self.overflow = False
+
+    def decode(self, ce, ue, source, device, syndrome, addr, lost, threshold):
+        """Apply one decoder output; return True when it raises CE_THRESHOLD."""
+        raised = False
+        if ce:
+            before = self.ce_count
+            self.ce_count = min(self.ce_count + 1, ECC_COUNT_MAX)
+            raised = threshold != 0 and self.ce_count == threshold and self.ce_count != before
+            self.ce = (source, device, syndrome, addr)
+        if ue:
+            self.ue_count = min(self.ue_count + 1, ECC_COUNT_MAX)
+            if self.ue is None:
+                self.ue = (source, 0 if lost else syndrome, addr, lost)
+                self.overflow = False
+            else:
+                self.overflow = True
+        return raised
+
+    def clear(self, bits):
+        if bits & 1:
+            self.ce_count = 0
+        if bits & 2:
+            self.ue_count = 0
+        if bits & 4:
+            self.ce = None
+        if bits & 8:
+            self.ue = None
+            self.overflow = False
+
+    def read(self, name):
+        if name == "ECC_CE_COUNT":
+            return self.ce_count
+        if name == "ECC_UE_COUNT":
+            return self.ue_count
+        if name == "ECC_CE_ADDR":
+            return 0 if self.ce is None else self.ce[3]
+        if name == "ECC_CE_INFO":
+            if self.ce is None:
+                return 0
+            source, device, syndrome, _ = self.ce
+            return 1 | source << 1 | device << 4 | syndrome << 16
+        if name == "ECC_UE_ADDR":
+            return 0 if self.ue is None else self.ue[2]
+        if name == "ECC_UE_INFO":
+            if self.ue is None:
+                return 0
+            source, syndrome, _, lost = self.ue
+            return 1 | source << 1 | int(self.overflow) << 3 | int(lost) << 4 | syndrome << 16
+        raise KeyError(name)
+
+
+class PerfCounters:
+    """Per-partition counters and the high-half snapshot."""
+
+    def __init__(self):
+        self.clear()
+        self.high = 0
+
+    def clear(self):
+        self.counts = [[0] * len(PERF_NAMES) for _ in range(NUM_PART)]
+
+    def add(self, part, name, amount):
+        index = PERF_NAMES.index(name)
+        self.counts[part][index] = (self.counts[part][index] + amount) % (1 << PERF_WIDTH)
+
+    def cycle(self, rd=None, wr=None, lanes=(), capped=0, act_cost=8, pre_cost=8):
+        """One cycle of events. lanes holds (lane, cmd, part, charged, kind, idx)."""
+        if rd is not None:
+            self.add(rd, "reads", 1)
+        if wr is not None:
+            self.add(wr, "writes", 1)
+        for lane, cmd, part, charged, kind, idx in lanes:
+            if lane not in CHARGED_LANES:
+                continue
+            charge = 0
+            if cmd == CMD_RD and kind != SOURCE_SCRUB:
+                charge = RD_WR_COST
+            elif cmd == CMD_WR and idx != WQ_SCRUB_IDX:
+                charge = RD_WR_COST
+            elif cmd == CMD_ACT and charged:
+                charge = act_cost
+                self.add(part, "acts", 1)
+            elif cmd == CMD_PRE and charged:
+                charge = pre_cost
+            self.add(part, "dram_time", charge)
+        for part in range(NUM_PART):
+            if capped >> part & 1:
+                self.add(part, "capped", 1)
+
+    def read(self, part, index, high):
+        if high:
+            return self.high
+        value = self.counts[part][index]
+        self.high = value >> 32
+        return value & 0xFFFF_FFFF
+
 
 BY_NAME = {reg.name: reg for reg in REGISTERS}
 BY_OFFSET = {reg.offset: reg for reg in REGISTERS}
@@ -213,6 +399,8 @@ class RegModel:
         self.int_status = 0
         self.init_done = 0
         self.phy_fatal = 0
+        self.log = ErrorLog()
+        self.perf = PerfCounters()
 
     @property
     def enabled(self):
@@ -221,6 +409,8 @@ class RegModel:
     def write(self, offset, data, strb=0xF):
         """Apply a write; return True when PSLVERR is expected."""
         reg = BY_OFFSET.get(offset)
+        if perf_decode(offset) is not None:
+            return True
         if reg is None or strb != 0xF or reg.access == "RO":
             return True
         if reg.name == "SCHED_WM" and not sched_wm_legal(data):
@@ -244,6 +434,11 @@ class RegModel:
         elif reg.access == "COMMIT":
             if data & 1:
                 self.commit_pending = True
+        elif reg.name == "ECC_LOG_CLEAR":
+            self.log.clear(data)
+        elif reg.name == "PERF_CTRL":
+            if data & 1:
+                self.perf.clear()
         else:
             self.values[reg.name] = data & reg.mask
         return False
@@ -251,8 +446,15 @@ class RegModel:
     def read(self, offset):
         """Return (data, slverr)."""
         reg = BY_OFFSET.get(offset)
+        counter = perf_decode(offset)
+        if counter is not None:
+            return self.perf.read(*counter), False
         if reg is None:
             return 0, True
+        if reg.name.startswith("ECC_") and reg.access == "RO":
+            return self.log.read(reg.name), False
+        if reg.access == "WO":
+            return 0, False
         if reg.name == "STATUS":
             return (self.init_done | (self.phy_fatal << 1) | (int(self.commit_refused) << 2) |
                     (int(self.commit_pending) << 3)), False
@@ -261,6 +463,18 @@ class RegModel:
         if reg.name == "PART_COMMIT":
             return int(self.commit_pending), False
         return self.values[reg.name], False
+
+    def decode(self, ce, ue, source=0, device=0, syndrome=0, addr=0, lost=False):
+        """A decoder output reaching the error log and the interrupt sources."""
+        threshold = self.values["ECC_CE_THRESHOLD"]
+        if self.log.decode(ce, ue, source, device, syndrome, addr, lost, threshold):
+            self.int_status |= 1 << 1
+        if ue:
+            self.int_status |= 1 << 0
+
+    def costs(self):
+        cost = self.values["ACCT_COST"]
+        return {"act_cost": cost & 0xFF, "pre_cost": (cost >> 8) & 0xFF}
 
     def staged_reserve_sum(self):
         return sum((self.values[f"PART_CFG{part}"] >> 18) & 0x3F for part in range(NUM_PART))

@@ -13,6 +13,11 @@ from cocotbext.apb import ApbBus, ApbHost
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import regs_model as rm  # noqa: E402
 
+DEC_INPUTS = ("dec_valid", "dec_ce", "dec_ue", "dec_lost", "dec_kind", "dec_device", "dec_syndrome",
+              "dec_addr")
+PERF_INPUTS = ("rd_accept", "rd_part", "wr_accept", "wr_part", "capped", "issue_valid", "issue_cmd",
+               "issue_part", "issue_charged", "issue_kind", "issue_idx")
+NUM_LANE = 4
 CLK_PS = 3080
 PCLK_PS = int(os.environ.get("QDC_PCLK_PS", "10000"))
 SEED = int(os.environ.get("QDC_SEED", "1"))
@@ -25,7 +30,7 @@ class Env:
         self.window_tied = window_end == 1
         Clock(dut.clk, CLK_PS, unit="ps").start()
         Clock(dut.pclk, PCLK_PS, unit="ps").start()
-        for name in ("init_done", "phy_fatal", "ue_event", "ce_event", "poisoned_fill"):
+        for name in ("init_done", "phy_fatal", "ue_event", "poisoned_fill") + DEC_INPUTS + PERF_INPUTS:
             getattr(dut, name).value = 0
         dut.window_end.value = window_end
         dut.s_apb_pprot.value = 0
@@ -154,7 +159,8 @@ async def slave_errors(dut):
     await env.reset_both()
 
     # Unmapped and misaligned offsets
-    for offset in (0x014, 0x018, 0x01C, 0x03C, 0x044 + 1, 0x058, 0x05C, 0x068, 0x06C, 0x0C0, 0x100, 0xFFC):
+    for offset in (0x014, 0x018, 0x01C, 0x03C, 0x044 + 1, 0x058, 0x05C, 0x068, 0x06C, 0x0C0, 0x0FC, 0x120,
+                   0x1FC, 0x204, 0x3FC, 0x428, 0x43C, 0x402, 0x7FC, 0x800, 0xFFC):
         assert await env.write(offset, 0x1234_5678)
         await env.read(offset)
 
@@ -214,8 +220,8 @@ async def interrupts(dut):
     await env.reset_both()
     int_status = rm.BY_NAME["INT_STATUS"].offset
     int_enable = rm.BY_NAME["INT_ENABLE"].offset
-    # A corrected read raises nothing, the other events set their bit
-    events = [(dut.ue_event, 1 << 0), (dut.ce_event, 0), (dut.poisoned_fill, 1 << 2)]
+    # Each event sets its own bit and nothing else
+    events = [(dut.ue_event, 1 << 0), (dut.poisoned_fill, 1 << 2)]
 
     for signal, bits in events:
         await RisingEdge(dut.clk)
@@ -333,6 +339,265 @@ async def random_traffic(dut):
         await env.write(offset, data, strb)
         env.check_outputs()
     await env.read_all()
+
+
+# ERROR LOG TESTS
+async def decode(env, ce=0, ue=0, source=0, device=0, syndrome=0, addr=0, lost=0):
+    """Present one decoder output for one cycle and apply it to the model."""
+    dut = env.dut
+    await RisingEdge(dut.clk)
+    dut.dec_valid.value = 1
+    dut.dec_ce.value = ce
+    dut.dec_ue.value = ue
+    dut.dec_kind.value = source
+    dut.dec_device.value = device
+    dut.dec_syndrome.value = syndrome
+    dut.dec_addr.value = addr
+    dut.dec_lost.value = lost
+    await RisingEdge(dut.clk)
+    for name in DEC_INPUTS:
+        getattr(dut, name).value = 0
+    env.model.decode(ce, ue, source, device, syndrome, addr, bool(lost))
+    await ClockCycles(dut.clk, 3)
+
+
+def random_addr(rng):
+    return rm.dram_addr(rng.getrandbits(1), rng.getrandbits(3), rng.getrandbits(2), rng.getrandbits(16),
+                        rng.getrandbits(7))
+
+
+async def read_log(env):
+    for name in ("ECC_CE_COUNT", "ECC_UE_COUNT", "ECC_CE_ADDR", "ECC_CE_INFO", "ECC_UE_ADDR", "ECC_UE_INFO",
+                 "INT_STATUS"):
+        await env.read(rm.BY_NAME[name].offset)
+
+
+@cocotb.test()
+async def error_log_capture(dut):
+    env = Env(dut)
+    await env.reset_both()
+    rng = random.Random(SEED + 19)
+    clear = rm.BY_NAME["ECC_LOG_CLEAR"].offset
+    await read_log(env)
+
+    # Every CE replaces the last one, only the first UE is kept
+    for _ in range(6):
+        await decode(env, ce=1, source=rng.choice((0, 1)), device=rng.randrange(10),
+                     syndrome=rng.getrandbits(16), addr=random_addr(rng))
+        await read_log(env)
+    for lost in (0, 0, 1):
+        await decode(env, ue=1, source=rng.choice((0, 1)), syndrome=rng.getrandbits(16) | 1,
+                     addr=random_addr(rng), lost=lost)
+        await read_log(env)
+
+    # A decoder output with neither flag changes nothing
+    await decode(env, syndrome=0x1234, addr=random_addr(rng))
+    await read_log(env)
+
+    # Each clear bit alone
+    for bits in (1, 2, 4, 8):
+        await env.write(clear, bits)
+        await read_log(env)
+    await env.read(clear)
+
+    # A lost burst is logged with a zero syndrome, and a scrub source is kept as given
+    await decode(env, ue=1, source=2, syndrome=0xBEEF, addr=random_addr(rng), lost=1)
+    await decode(env, ce=1, source=2, device=9, syndrome=0x0102, addr=random_addr(rng))
+    await read_log(env)
+    await env.write(clear, 0xF)
+    await read_log(env)
+
+
+@cocotb.test()
+async def ce_threshold_interrupt(dut):
+    env = Env(dut)
+    await env.reset_both()
+    threshold = rm.BY_NAME["ECC_CE_THRESHOLD"].offset
+    int_status = rm.BY_NAME["INT_STATUS"].offset
+    int_enable = rm.BY_NAME["INT_ENABLE"].offset
+    clear = rm.BY_NAME["ECC_LOG_CLEAR"].offset
+
+    # A zero threshold never fires
+    for _ in range(3):
+        await decode(env, ce=1, device=2)
+    await read_log(env)
+
+    # Fires once, on the CE that reaches the threshold
+    await env.write(clear, 1)
+    await env.write(threshold, 3)
+    await env.write(int_enable, 0x2)
+    for _ in range(2):
+        await decode(env, ce=1, device=3)
+    await env.read(int_status)
+    assert dut.irq.value == 0
+    await decode(env, ce=1, device=3)
+    await env.read(int_status)
+    await ClockCycles(dut.clk, 3)
+    assert dut.irq.value == 1
+    await env.write(int_status, 0x2)
+    await ClockCycles(dut.clk, 3)
+    assert dut.irq.value == 0
+    await decode(env, ce=1, device=3)
+    await env.read(int_status)
+
+    # A threshold below the count waits for a clear
+    await env.write(threshold, 2)
+    await decode(env, ce=1)
+    await env.read(int_status)
+    await env.write(clear, 1)
+    await decode(env, ce=1)
+    await decode(env, ce=1)
+    await env.read(int_status)
+    await env.write(int_status, 0xF)
+
+    # UE sets its own bit
+    await decode(env, ue=1, syndrome=0x00FF)
+    await env.read(int_status)
+
+
+@cocotb.test()
+async def error_counts_saturate(dut):
+    env = Env(dut)
+    await env.reset_both()
+    await env.write(rm.BY_NAME["ECC_CE_THRESHOLD"].offset, 0xFFFF)
+    for flag in ("dec_ce", "dec_ue"):
+        await RisingEdge(dut.clk)
+        dut.dec_valid.value = 1
+        getattr(dut, flag).value = 1
+        await ClockCycles(dut.clk, rm.ECC_COUNT_MAX + 5)
+        dut.dec_valid.value = 0
+        getattr(dut, flag).value = 0
+        for _ in range(rm.ECC_COUNT_MAX + 5):
+            env.model.decode(flag == "dec_ce", flag == "dec_ue")
+        await ClockCycles(dut.clk, 3)
+        await read_log(env)
+
+
+# COUNTER TESTS
+def drive_perf(dut, events):
+    """Drive one cycle of counter events, as taken by PerfCounters.cycle."""
+    dut.rd_accept.value = int(events["rd"] is not None)
+    dut.rd_part.value = events["rd"] or 0
+    dut.wr_accept.value = int(events["wr"] is not None)
+    dut.wr_part.value = events["wr"] or 0
+    dut.capped.value = events["capped"]
+    valid = cmd = part = charged = kind = idx = 0
+    for lane, lane_cmd, lane_part, lane_charged, lane_kind, lane_idx in events["lanes"]:
+        valid |= 1 << lane
+        cmd |= lane_cmd << (4 * lane)
+        part |= lane_part << (4 * lane)
+        charged |= lane_charged << lane
+        kind |= lane_kind << (2 * lane)
+        idx |= lane_idx << (6 * lane)
+    dut.issue_valid.value = valid
+    dut.issue_cmd.value = cmd
+    dut.issue_part.value = part
+    dut.issue_charged.value = charged
+    dut.issue_kind.value = kind
+    dut.issue_idx.value = idx
+
+
+def random_events(rng):
+    lanes = []
+    for lane in range(NUM_LANE):
+        if rng.random() < 0.6:
+            cmd = rng.choice((rm.CMD_RD, rm.CMD_WR) if lane == 0 else (rm.CMD_ACT, rm.CMD_PRE, 5, 7))
+            idx = rm.WQ_SCRUB_IDX if rng.random() < 0.1 else rng.randrange(64)
+            lanes.append((lane, cmd, rng.randrange(16), rng.getrandbits(1), rng.randrange(3), idx))
+    return {
+        "rd": rng.randrange(16) if rng.random() < 0.5 else None,
+        "wr": rng.randrange(16) if rng.random() < 0.5 else None,
+        "capped": rng.getrandbits(16) if rng.random() < 0.3 else 0,
+        "lanes": lanes,
+    }
+
+
+async def run_perf(env, rng, cycles):
+    dut = env.dut
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        events = random_events(rng)
+        drive_perf(dut, events)
+        env.model.perf.cycle(events["rd"], events["wr"], events["lanes"], events["capped"], **env.model.costs())
+    await FallingEdge(dut.clk)
+    drive_perf(dut, {"rd": None, "wr": None, "capped": 0, "lanes": []})
+    await ClockCycles(dut.clk, 4)
+
+
+async def read_counters(env):
+    for part in range(rm.NUM_PART):
+        for index in range(len(rm.PERF_NAMES)):
+            await env.read(rm.perf_offset(part, index))
+            await env.read(rm.perf_offset(part, index, high=True))
+
+
+@cocotb.test()
+async def partition_counters(dut):
+    env = Env(dut)
+    await env.reset_both()
+    rng = random.Random(SEED + 23)
+    await read_counters(env)
+    await run_perf(env, rng, 400)
+    await read_counters(env)
+
+    # Other costs apply from the next window boundary, every cycle here
+    await env.write(rm.BY_NAME["ACCT_COST"].offset, (3 << 8) | 200)
+    await ClockCycles(dut.clk, 3)
+    await run_perf(env, rng, 300)
+    await read_counters(env)
+
+    # Writes to counters fail, the clear zeroes every counter
+    assert await env.write(rm.perf_offset(4, 2), 0)
+    await env.write(rm.BY_NAME["PERF_CTRL"].offset, 0)
+    await env.read(rm.perf_offset(4, 2))
+    await env.write(rm.BY_NAME["PERF_CTRL"].offset, 1)
+    await read_counters(env)
+    await env.read(rm.BY_NAME["PERF_CTRL"].offset)
+
+
+@cocotb.test()
+async def counter_snapshot(dut):
+    env = Env(dut)
+    await env.reset_both()
+    part, index = 5, rm.PERF_NAMES.index("dram_time")
+
+    # Start one counter just below a carry into the high half. The preload is
+    # no design step, so the counter checker is paused around it.
+    start = (0x1234 << 32) | 0xFFFF_FF00
+    counts = dut.u_perf_counters.count_q
+    checks_on = dut.u_perf_counters.u_qdc_perf_counters_checker.checks_on
+    position = (part * len(rm.PERF_NAMES) + index) * rm.PERF_WIDTH
+    await ClockCycles(dut.clk, 5)
+    await FallingEdge(dut.clk)
+    checks_on.value = 0
+    value = int(counts.value)
+    value &= ~(((1 << rm.PERF_WIDTH) - 1) << position)
+    counts.value = value | (start << position)
+    env.model.perf.counts[part][index] = start
+    await ClockCycles(dut.clk, 3)
+    await FallingEdge(dut.clk)
+    assert (int(counts.value) >> position) & ((1 << rm.PERF_WIDTH) - 1) == start
+    checks_on.value = 1
+
+    # The high half read after the carry still belongs to the low half read before it
+    await env.read(rm.perf_offset(part, index))
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        events = {"rd": None, "wr": None, "capped": 0, "lanes": [(0, rm.CMD_RD, part, 0, 0, 0)]}
+        drive_perf(dut, events)
+        env.model.perf.cycle(None, None, events["lanes"], 0, **env.model.costs())
+    await FallingEdge(dut.clk)
+    drive_perf(dut, {"rd": None, "wr": None, "capped": 0, "lanes": []})
+    await ClockCycles(dut.clk, 4)
+    assert env.model.perf.counts[part][index] >> 32 == 0x1235
+    value = await env.read(rm.perf_offset(part, index, high=True))
+    assert value == 0x1234
+
+    # Any low half read moves the snapshot
+    await env.read(rm.perf_offset(part, index))
+    await env.read(rm.perf_offset(part, index, high=True))
+    await env.read(rm.perf_offset(0, 0))
+    await env.read(rm.perf_offset(part, index, high=True))
 
 
 # RESET TESTS
@@ -496,13 +761,19 @@ def test_regs_unit():
     build_root = Path(os.environ.get("QDC_BUILD_DIR", Path(__file__).resolve().parent / "sim_build"))
     sources = [
         rtl / "qdc_pkg.sv",
+        rtl / "qdc_obs_pkg.sv",
         rtl / "qdc_sync.sv",
         rtl / "qdc_reset_sync.sv",
         rtl / "qdc_apb_slave.sv",
         rtl / "qdc_regs.sv",
+        rtl / "qdc_ecc_log.sv",
+        rtl / "qdc_perf_counters.sv",
         rtl / "checkers" / "qdc_apb_slave_checker.sv",
         rtl / "checkers" / "qdc_regs_checker.sv",
+        rtl / "checkers" / "qdc_ecc_log_checker.sv",
+        rtl / "checkers" / "qdc_perf_counters_checker.sv",
         rtl / "checkers" / "qdc_regs_bind.sv",
+        rtl / "checkers" / "qdc_obs_bind.sv",
         Path(__file__).resolve().parent / "qdc_regs_tb.sv",
     ]
     runner = get_runner("verilator")

@@ -1,0 +1,22 @@
+// Checker attachment for the error log and the per-partition counters.
+bind qdc_ecc_log qdc_ecc_log_checker u_qdc_ecc_log_checker (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .dec_out_i              (dec_out_i),
+    .dec_log_lost_i         (dec_log_lost_i),
+    .regs_log_clear_i       (regs_log_clear_i),
+    .regs_log_threshold_i   (regs_log_threshold_i),
+    .log_regs_o             (log_regs_o),
+    .log_regs_ce_threshold_o(log_regs_ce_threshold_o)
+);
+
+bind qdc_perf_counters qdc_perf_counters_checker u_qdc_perf_counters_checker (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .regs_perf_clear_i   (regs_perf_clear_i),
+    .regs_perf_addr_i    (regs_perf_addr_i),
+    .regs_perf_read_low_i(regs_perf_read_low_i),
+    .count_q             (count_q),
+    .increment           (increment),
+    .select_q            (select_q)
+);
