@@ -107,6 +107,7 @@ module qdc_ddrc
   logic [ECC_COUNT_W-1:0] regs_log_threshold;
   logic                   regs_perf_clear;
   logic [APB_ADDR_W-1:0]  regs_perf_addr;
+  logic                   regs_perf_sample;
   logic                   regs_perf_read_low;
   logic [APB_DATA_W-1:0]  perf_regs_rdata;
   logic                   acct_window_end;
@@ -140,6 +141,7 @@ module qdc_ddrc
     .regs_log_threshold_o  (regs_log_threshold),
     .regs_perf_clear_o     (regs_perf_clear),
     .regs_perf_addr_o      (regs_perf_addr),
+    .regs_perf_sample_o    (regs_perf_sample),
     .regs_perf_read_low_o  (regs_perf_read_low),
     .perf_regs_rdata_i     (perf_regs_rdata),
     .cfg_o                 (cfg),
@@ -440,6 +442,7 @@ module qdc_ddrc
     .part_capped_i         (part_order.capped),
     .regs_perf_clear_i     (regs_perf_clear),
     .regs_perf_addr_i      (regs_perf_addr),
+    .regs_perf_sample_i    (regs_perf_sample),
     .regs_perf_read_low_i  (regs_perf_read_low),
     .perf_regs_rdata_o     (perf_regs_rdata)
   );

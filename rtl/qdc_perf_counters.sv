@@ -27,6 +27,7 @@ module qdc_perf_counters
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic       [APB_ADDR_W-1:0] regs_perf_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        regs_perf_sample_i,
     input  logic                        regs_perf_read_low_i,
     output logic       [APB_DATA_W-1:0] perf_regs_rdata_o
 );
@@ -161,9 +162,10 @@ module qdc_perf_counters
   end
 
   // READ SELECT AND SNAPSHOT
-  // The APB offset is steady for several cycles before the access, so the
-  // selected counter is registered ahead of it and the low half read and the
-  // latched high half come from one sample.
+  // The offset comes from the APB clock domain and is sampled only while the
+  // synchronized request is high, when it is steady. The access follows one
+  // cycle later, so the low half it returns and the high half it latches come
+  // from one sample.
   logic [      PART_W-1:0] select_part;
   logic [PERF_INDEX_W-1:0] select_index;
   logic [      PERF_W-1:0] select_q;
@@ -177,8 +179,10 @@ module qdc_perf_counters
       select_q <= '0;
       high_q   <= '0;
     end else begin
-      select_q <= (select_index < PERF_INDEX_W'(NUM_PERF)) ?
-          count_q[select_part][select_index] : '0;
+      if (regs_perf_sample_i) begin
+        select_q <= (select_index < PERF_INDEX_W'(NUM_PERF)) ?
+            count_q[select_part][select_index] : '0;
+      end
       if (regs_perf_read_low_i) begin
         high_q <= select_q[PERF_W-1:APB_DATA_W];
       end

@@ -40,6 +40,7 @@ module qdc_regs
     // Counters
     output logic                  regs_perf_clear_o,
     output logic [APB_ADDR_W-1:0] regs_perf_addr_o,
+    output logic                  regs_perf_sample_o,
     output logic                  regs_perf_read_low_o,
     input  logic [APB_DATA_W-1:0] perf_regs_rdata_i,
 
@@ -316,6 +317,7 @@ module qdc_regs
   logic alive_sync;
   logic sync_valid;
   logic access;
+  logic req_held_q;
 
   // The constant bit marks when the synchronizer holds real samples again
   // after a core reset, so its reset zeros are never taken for a low alive.
@@ -328,7 +330,17 @@ module qdc_regs
       .q_o   ({req_sync, alive_sync, sync_valid})
   );
 
-  assign access = alive_sync && regs_apb_ready_q && !regs_apb_ack_q && req_sync;
+  // An access waits one cycle after the request is seen, so the counter
+  // unit can sample the steady offset under req_sync before it.
+  assign access = alive_sync && regs_apb_ready_q && !regs_apb_ack_q && req_sync && req_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_held_q <= 1'b0;
+    end else begin
+      req_held_q <= req_sync;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -914,7 +926,7 @@ module qdc_regs
   assign regs_log_threshold_o = ce_threshold_q;
   assign regs_perf_clear_o = perf_clear_q;
   assign regs_perf_addr_o = apb_regs_addr;
-  // The low half is sampled in the access cycle, so its snapshot strobe is too.
+  assign regs_perf_sample_o = req_sync;
   assign regs_perf_read_low_o = access && !apb_regs_write && is_perf &&
       !apb_regs_addr[PERF_HALF_BIT];
 

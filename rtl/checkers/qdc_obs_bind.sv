@@ -15,6 +15,7 @@ bind qdc_perf_counters qdc_perf_counters_checker u_qdc_perf_counters_checker (
     .rst_ni              (rst_ni),
     .regs_perf_clear_i   (regs_perf_clear_i),
     .regs_perf_addr_i    (regs_perf_addr_i),
+    .regs_perf_sample_i  (regs_perf_sample_i),
     .regs_perf_read_low_i(regs_perf_read_low_i),
     .count_q             (count_q),
     .increment           (increment),

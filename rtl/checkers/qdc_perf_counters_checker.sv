@@ -9,6 +9,7 @@ module qdc_perf_counters_checker
     input logic                                            rst_ni,
     input logic                                            regs_perf_clear_i,
     input logic [APB_ADDR_W-1:0]                           regs_perf_addr_i,
+    input logic                                            regs_perf_sample_i,
     input logic                                            regs_perf_read_low_i,
     input logic [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q,
     input logic [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment,
@@ -59,12 +60,18 @@ module qdc_perf_counters_checker
     regs_perf_clear_i |=> count_q == '0);
 
   // READ SELECT
-  // The offset must be steady for the cycle before a low-half read, so the
-  // sampled counter is the one addressed.
-  a_offset_steady_before_read :
+  // The offset is sampled only while it is steady, and a low-half read comes
+  // the cycle after a sample, so the sampled counter is the one addressed.
+  a_offset_steady_when_sampled :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    regs_perf_read_low_i |-> $stable(
+    regs_perf_sample_i |-> $stable(
       regs_perf_addr_i
+  ));
+
+  a_read_after_sample :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    regs_perf_read_low_i |-> $past(
+      regs_perf_sample_i
   ));
 
   logic [PERF_W-1:0] addressed;

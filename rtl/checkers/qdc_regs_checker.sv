@@ -25,11 +25,14 @@ module qdc_regs_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input qdc_cfg_t                         cfg_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input qdc_part_cfg_t                    part_cfg_o         [NUM_PART],
-    input qdc_part_cfg_t                    part_staged_q      [NUM_PART],
+    input qdc_part_cfg_t                    part_cfg_o             [NUM_PART],
+    input qdc_part_cfg_t                    part_staged_q          [NUM_PART],
     input logic          [             9:0] reserve_sum_q,
     input logic          [     NUM_INT-1:0] int_status_q,
     input logic          [     NUM_INT-1:0] int_enable_q,
+    input logic                             log_regs_ce_threshold_i,
+    input logic                             ue_event_i,
+    input logic                             poisoned_fill_i,
     input logic                             irq_o
 );
 
@@ -153,6 +156,25 @@ module qdc_regs_checker
     active_reserve_sum <= RESERVE_SUM_W'(RESERVE_SUM_MAX));
 
   // INTERRUPTS
+  a_events_set_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
+    (log_regs_ce_threshold_i || ue_event_i || poisoned_fill_i) |=>
+        (!$past(
+      log_regs_ce_threshold_i
+  ) || int_status_q[INT_CE_THRESHOLD]) && (!$past(
+      ue_event_i
+  ) || int_status_q[INT_UE]) && (!$past(
+      poisoned_fill_i
+  ) || int_status_q[INT_POISONED_FILL]));
+
+  a_status_clears_only_by_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
+    !access |=> ((int_status_q & $past(
+      int_status_q
+  )) == $past(
+      int_status_q
+  )));
+
   a_irq_follows_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) irq_o == $past(
       |(int_status_q & int_enable_q)
