@@ -101,6 +101,7 @@ module qdc_ddrc
   logic          phy_fatal;
   logic          wq_regs_poisoned_fill;
   qdc_dec_out_t  dec_out;
+  logic          acct_regs_window_end;
   qdc_log_t               log_regs;
   logic                   log_regs_ce_threshold;
   qdc_log_clear_t         regs_log_clear;
@@ -110,10 +111,6 @@ module qdc_ddrc
   logic                   regs_perf_sample;
   logic                   regs_perf_read_low;
   logic [APB_DATA_W-1:0]  perf_regs_rdata;
-  logic                   acct_window_end;
-
-  // Every cycle is a window boundary until the accounting unit drives it.
-  assign acct_window_end = 1'b1;
 
   qdc_regs u_regs (
     .clk_i                 (clk),
@@ -134,7 +131,7 @@ module qdc_ddrc
     .phy_fatal_i           (phy_fatal),
     .ue_event_i            (dec_out.valid & dec_out.ue),
     .poisoned_fill_i       (wq_regs_poisoned_fill),
-    .acct_regs_window_end_i(acct_window_end),
+    .acct_regs_window_end_i(acct_regs_window_end),
     .log_regs_i            (log_regs),
     .log_regs_ce_threshold_i(log_regs_ce_threshold),
     .regs_log_clear_o      (regs_log_clear),
@@ -150,26 +147,8 @@ module qdc_ddrc
   );
 
   // PARTITION ORDER
-  // Rotating order until the accounting unit drives it.
+  // Driven by the accounting unit below.
   qdc_part_order_t part_order;
-  logic [PART_W-1:0] order_rotation_q;
-
-  always_ff @(posedge clk or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      order_rotation_q <= '0;
-    end else if (cfg.enable) begin
-      order_rotation_q <= order_rotation_q + PART_W'(1);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned position = 0; position < NUM_PART; position++) begin
-      part_order.order[position] = order_rotation_q + PART_W'(position);
-    end
-    part_order.urgent      = '0;
-    part_order.capped      = '0;
-    part_order.act_limited = '0;
-  end
 
   // FRONT END
   qdc_rd_install_t fe_rq_install;
@@ -349,6 +328,20 @@ module qdc_ddrc
     .ref_sched_init_done_o(ref_sched_init_done)
   );
 
+  // PARTITION ACCOUNTING
+  qdc_part_acct u_part_acct (
+    .clk_i                 (clk),
+    .rst_ni                (rst_core_n),
+    .cfg_i                 (cfg),
+    .part_cfg_i            (part_cfg),
+    .tc_issue_i            (tc_issue),
+    .rq_sched_entry_i      (rq_sched_entry),
+    .wq_sched_entry_i      (wq_sched_entry),
+    .ref_acct_init_done_i  (ref_sched_init_done),
+    .acct_regs_window_end_o(acct_regs_window_end),
+    .acct_part_order_o     (part_order)
+  );
+
   // ROW-HAMMER TRACKER
   // The refresh unit takes the pending vector once it runs the RFM sequence.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -433,7 +426,7 @@ module qdc_ddrc
     .clk_i                 (clk),
     .rst_ni                (rst_core_n),
     .cfg_i                 (cfg),
-    .acct_perf_window_end_i(acct_window_end),
+    .acct_perf_window_end_i(acct_regs_window_end),
     .fe_perf_rd_accept_i   (s_axi_arvalid && s_axi_arready),
     .fe_perf_rd_part_i     (s_axi_aruser),
     .fe_perf_wr_accept_i   (s_axi_awvalid && s_axi_awready),
