@@ -198,7 +198,7 @@ module qdc_regs
   localparam int unsigned CWL_MIN = 32;
   localparam int unsigned CWL_MAX = 72;
   localparam int unsigned RH_THRESHOLD_W = 16;
-  localparam int unsigned RH_THRESHOLD_MIN = 1;
+  localparam int unsigned RH_THRESHOLD_MIN = 2;
   localparam int unsigned RH_THRESHOLD_MAX = 16383;
   localparam int unsigned RESERVE_SUM_MAX = RQ_HOST;
   localparam int unsigned RESERVE_SUM_W = $clog2(NUM_PART * 64);
@@ -439,7 +439,8 @@ module qdc_regs
       REG_TIM_ACT, REG_TIM_CAS, REG_TIM_CCD, REG_TIM_TURN, REG_TIM_MISC, REG_TIM_RFC, REG_TIM_REFI:
       locked = cfg_q.enable;
       REG_ADDR_MAP, REG_HASH_BG01, REG_HASH_BG2_BA0, REG_HASH_BA1_RANK: locked = cfg_q.enable;
-      REG_SCHED_WM, REG_SCHED_PAGE, REG_REF_CFG, REG_RH_CFG: ;
+      REG_RH_CFG: locked = cfg_q.enable;
+      REG_SCHED_WM, REG_SCHED_PAGE, REG_REF_CFG: ;
       REG_ACCT_WINDOW, REG_ACCT_ACT_WINDOW, REG_ACCT_COST, REG_PART_COMMIT: ;
       REG_ECC_CE_THRESHOLD, REG_ECC_LOG_CLEAR, REG_PERF_CTRL: ;
       REG_ECC_CE_COUNT, REG_ECC_UE_COUNT, REG_ECC_CE_ADDR, REG_ECC_CE_INFO: read_only = 1'b1;

@@ -107,7 +107,7 @@ REGISTERS = [
         Field("postpone_max", 0, 3, 4, "refresh.postpone_max"),
         Field("pullin_max", 4, 3, 0, "refresh.pullin_max"),
     ]),
-    Register("RH_CFG", 0x064, "RW", [Field("rh_threshold", 0, 16, 4096, "refresh.rh_threshold")]),
+    Register("RH_CFG", 0x064, "RWL", [Field("rh_threshold", 0, 16, 4096, "refresh.rh_threshold")]),
     Register("ACCT_WINDOW", 0x070, "RW", [Field("length", 0, 20, 20000, "acct.window_len")]),
     Register("ACCT_ACT_WINDOW", 0x074, "RW", [Field("length", 0, 20, 128, "acct.act_window")]),
     Register("ACCT_COST", 0x078, "RW", [
@@ -323,7 +323,7 @@ CWL_RANGE = (32, 72)
 ROW_BITS_RANGE = (10, 16)
 WINDOW_LEN_RANGE = (256, 1_048_575)
 ACT_WINDOW_RANGE = (16, 1_048_575)
-RH_THRESHOLD_RANGE = (1, 16383)
+RH_THRESHOLD_RANGE = (2, 16383)
 WM_HIGH_RANGE = (1, 63)  # the write side's host entries
 
 

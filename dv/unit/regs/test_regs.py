@@ -183,9 +183,9 @@ async def slave_errors(dut):
 
     # RH_THRESHOLD limits
     rh_cfg = rm.BY_NAME["RH_CFG"].offset
-    for threshold in (0, 16384, 0xFFFF, 1, 16383, 4096):
+    for threshold in (0, 16384, 0xFFFF, 1, 2, 16383, 4096):
         error = await env.write(rh_cfg, threshold)
-        assert error == (not 1 <= threshold <= 16383)
+        assert error == (not 2 <= threshold <= 16383)
         await env.read(rh_cfg)
     # Watermark ranges: WM_HIGH 1 to 63, WM_LOW below it, MIN_WR_BATCH up to WM_HIGH - WM_LOW
     wm = rm.BY_NAME["SCHED_WM"].offset
