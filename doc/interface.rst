@@ -357,8 +357,9 @@ Per bank:
 
 - ACT to RD or WR at least tRCD. ACT to PRE at least tRAS. ACT to ACT at least tRC. PRE to ACT at least tRP.
 - RD to PRE at least tRTP. WR to PRE at least CWL + 8 + tWR.
-- RD with auto-precharge precharges at max(RD + tRTP, ACT + tRAS). WR with auto-precharge precharges at
-  max(WR + CWL + 8 + tWR, ACT + tRAS). The next ACT to the bank follows at least tRP later.
+- RD with auto-precharge precharges at max(RD + tRTP, ACT + tRAS, W + CWL + 8 + tWR), where W is the last WR to the
+  open row, if any. WR with auto-precharge precharges at max(WR + CWL + 8 + tWR, ACT + tRAS). The next ACT to the
+  bank follows at least tRP later.
 - RD and WR go only to an open bank and name its open row. ACT goes only to a closed bank.
 
 Per rank:
@@ -425,8 +426,8 @@ window in 16 to 1,048,575, and a write outside these ranges gives PSLVERR with n
 A partition is backlogged while at least one of its requests waits for a DRAM command. The partitions are served in
 this order:
 
-#. Urgent partitions. Partition p is urgent while it is backlogged and 100 x usage < FLOOR_PCT(p) x 8 x c, where c is
-   the number of cycles elapsed in the window.
+#. Urgent partitions. Partition p is urgent while it is backlogged, neither capped nor activation-limited, and
+   100 x usage < FLOOR_PCT(p) x 8 x c, where c is the number of cycles elapsed in the window.
 #. Every other partition that is not capped.
 
 Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time
