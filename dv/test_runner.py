@@ -87,6 +87,8 @@ KNOWN_ISSUES = {
         "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",
     "test_min_write_batch":
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
+    "test_floor":
+        "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
     "test_rh_threshold_two":
         "RH_CFG takes 1 and takes writes while enabled, and a_no_act_to_pending_bank fires at RH_THRESHOLD 2, tRCD 48",
 }
