@@ -75,6 +75,8 @@ class Timing:
     t_rfcsb: int = 338
     t_refi: int = 10140
     postpone_max: int = 4
+    pullin_max: int = 0
+    rh_threshold: int = 4096
 
 
 @dataclass
@@ -133,6 +135,7 @@ class Rank:
     last_pre: int = NEVER
     busy_until: int = NEVER
     refreshes: float = 0.0
+    set_refreshes: list = field(default_factory=lambda: [0] * NUM_BA)
 
 
 @dataclass
@@ -152,6 +155,15 @@ class DeviceModel:
         self.row_bits = row_bits
         self.check_column_row = check_column_row
         self.rng = random.Random(seed)
+
+        # Refresh and RFM modes as sampled at CTRL.ENABLE; None leaves the mode unchecked.
+        self.ref_same_bank = None
+        self.rfm_all_bank = None
+
+        # The controller counts tREFI from its own start, a few cycles after the first PREab, and its block takes
+        # a few cycles to reach tc_issue. A column command or ACT to a set whose refresh has been due at its
+        # budget for longer than this many clocks breaks the refresh block rule.
+        self.block_margin = 128
         self.reset()
 
     def reset(self):
@@ -175,6 +187,21 @@ class DeviceModel:
         self.column_cycles = []
         self.rank_switches_in_faw = 0
         self.fault_cycles = []
+        self._reset_refresh_state()
+
+    def _reset_refresh_state(self):
+        self.row_acts = {key: {} for key in self.banks}  # ACTs per row since the bank's last mitigation
+        self.max_row_acts = 0
+        self.mitigations = []  # (clock, code, rank, ba)
+        self.refresh_log = []  # (clock, code, rank, ba, lead after it)
+        self.lead_low = {}  # (rank, ba) -> smallest lead seen at a cycle end
+        self.lead_high = {}  # (rank, ba) -> largest lead right after a refresh
+        self.blocked_accesses = 0
+
+    def set_modes(self, same_bank, rfm_all_bank):
+        """CTRL.REF_SAME_BANK and CTRL.RFM_ALL_BANK as written with CTRL.ENABLE."""
+        self.ref_same_bank = bool(same_bank)
+        self.rfm_all_bank = bool(rfm_all_bank)
 
     def controller_reset(self):
         """Core reset of the controller: commands in flight are lost, the DRAM keeps its state and data."""
@@ -185,6 +212,10 @@ class DeviceModel:
         for rank in self.ranks:
             rank.initialised = False
             rank.refreshes = 0.0
+            rank.set_refreshes = [0] * NUM_BA
+
+        # The controller's tracker starts empty again, so the row-hammer window restarts with the refresh bounds.
+        self._reset_refresh_state()
 
     # STORAGE
 
@@ -446,10 +477,74 @@ class DeviceModel:
         else:
             for bank in banks:
                 bank.busy_until = command.clock + t.t_rfcsb
+        if command.code in (CMD_REFAB, CMD_REFSB):
+            self._count_refresh(command, rank)
+        else:
+            self._mitigate(command)
+
+    def _elapsed_refi(self, clock):
+        return (clock - self.first_clock) // self.timing.t_refi
+
+    def _count_refresh(self, command, rank):
+        t = self.timing
         if command.code == CMD_REFAB:
             rank.refreshes += 1
-        elif command.code == CMD_REFSB:
+            sets = range(NUM_BA)
+        else:
+            self._need(self.ref_same_bank is not False, "refresh_mode", command, "REFsb in all-bank mode")
             rank.refreshes += 1 / NUM_BA
+            sets = [command.ba]
+        limit = self._elapsed_refi(command.clock) + 1 + t.pullin_max
+        for ba in sets:
+            rank.set_refreshes[ba] += 1
+            count = rank.set_refreshes[ba]
+            self._need(
+                count <= limit,
+                "refresh_pull_in",
+                command,
+                f"bank set {ba} at {count} refreshes, at most {limit} allowed",
+            )
+            lead = count - self._elapsed_refi(command.clock)
+            key = (command.rank, ba)
+            self.lead_high[key] = max(self.lead_high.get(key, lead), lead)
+            self.refresh_log.append((command.clock, command.code, command.rank, ba, lead))
+
+    def _mitigate(self, command):
+        if command.code == CMD_RFMAB:
+            self._need(self.rfm_all_bank is not False, "rfm_mode", command, "RFMab with CTRL.RFM_ALL_BANK clear")
+            keys = [(command.rank, bg, ba) for bg in range(NUM_BG) for ba in range(NUM_BA)]
+        else:
+            self._need(self.rfm_all_bank is not True, "rfm_mode", command, "RFMsb with CTRL.RFM_ALL_BANK set")
+            keys = [(command.rank, bg, command.ba) for bg in range(NUM_BG)]
+        for key in keys:
+            self.row_acts[key] = {}
+        self.mitigations.append((command.clock, command.code, command.rank, command.ba))
+
+    def _check_row_hammer(self, command):
+        acts = self.row_acts[(command.rank, command.bg, command.ba)]
+        count = acts.get(command.row, 0) + 1
+        acts[command.row] = count
+        self.max_row_acts = max(self.max_row_acts, count)
+        self._need(
+            count <= self.timing.rh_threshold,
+            "row_hammer",
+            command,
+            f"ACT number {count} of the row since its bank's last mitigation, RH_THRESHOLD {self.timing.rh_threshold}",
+        )
+
+    def _check_refresh_block(self, command):
+        """No ACT or column command to a set whose refresh has fallen due at its budget and not yet issued."""
+        if self.first_clock is None or self.block_margin is None:
+            return
+        t = self.timing
+        due = (command.clock - self.first_clock - self.block_margin) // t.t_refi
+        count = self.ranks[command.rank].set_refreshes[command.ba]
+        self._need(
+            due - count < t.postpone_max,
+            "refresh_block",
+            command,
+            f"bank set {command.ba} at {count} refreshes has been due at its budget for over {self.block_margin} clocks",
+        )
 
     def _command(self, command):
         self._need(0 <= command.slot < SLOTS, "slot_range", command)
@@ -484,24 +579,30 @@ class DeviceModel:
                     self._close(bank, command.clock)
             elif command.code == CMD_ACT:
                 self._need(command.row >> self.row_bits == 0, "row_range", command)
+                self._check_refresh_block(command)
                 self._activate(command, rank, bank)
+                self._check_row_hammer(command)
             else:
                 self._need(command.col & 0xF == 0, "column_low_bits", command)
+                self._check_refresh_block(command)
                 key = (command.rank, command.bg, command.ba, bank.row, command.col >> 4)
                 self._column(command, rank, bank, key)
 
     def _check_refresh_deadline(self, cycle):
         if self.first_clock is None:
             return
-        t = self.timing
         clock = SLOTS * cycle + SLOTS - 1
-        owed = (clock - self.first_clock) // t.t_refi - t.postpone_max
+        elapsed = self._elapsed_refi(clock)
+        owed = elapsed - self.timing.postpone_max
         for index in range(self.num_ranks()):
-            if self.ranks[index].refreshes < owed:
-                raise DeviceViolation(
-                    "refresh_deadline",
-                    f"rank {index} has {self.ranks[index].refreshes} refreshes at clock {clock}, needs {owed}",
-                )
+            for ba, count in enumerate(self.ranks[index].set_refreshes):
+                key = (index, ba)
+                self.lead_low[key] = min(self.lead_low.get(key, count - elapsed), count - elapsed)
+                if count < owed:
+                    raise DeviceViolation(
+                        "refresh_deadline",
+                        f"rank {index} bank set {ba} has {count} refreshes at clock {clock}, needs {owed}",
+                    )
 
     # CYCLE INTERFACE
 
@@ -546,3 +647,10 @@ class DeviceModel:
 
     def refreshes(self, rank):
         return self.ranks[rank].refreshes
+
+    def set_refreshes(self, rank, ba):
+        return self.ranks[rank].set_refreshes[ba]
+
+    def pulled_in(self):
+        """Refreshes issued ahead of the one owed at the time, over every rank and set."""
+        return sum(1 for entry in self.refresh_log if entry[4] > 1)

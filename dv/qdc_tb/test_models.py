@@ -1,4 +1,5 @@
 import random
+from dataclasses import replace
 
 import pytest
 
@@ -7,8 +8,12 @@ from .device_model import (
     CMD_ACT,
     CMD_PRE,
     CMD_PREAB,
+    CMD_PRESB,
     CMD_RD,
     CMD_REFAB,
+    CMD_REFSB,
+    CMD_RFMAB,
+    CMD_RFMSB,
     CMD_WR,
     Command,
     DeviceModel,
@@ -329,6 +334,263 @@ def test_corruption_and_delay():
     returned = model.read_burst(due + 2)
     result = ecc_ref.decode_burst(returned)
     assert result.ce and result.device == 3 and result.data == line
+
+
+# SAME-BANK REFRESH, RFM AND PRECHARGE SPACING
+
+
+def test_presb_then_refsb():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, bg=3, ba=2, row=7)])
+    model.step(11, [command(11, 0, CMD_ACT, bg=5, ba=1, row=9)])
+    model.step(22, [command(22, 0, CMD_PRESB, ba=2)])
+    model.step(28, [command(28, 0, CMD_REFSB, ba=2)])  # 48 clocks after PREsb, tRP 42
+
+    # Set 1 still has its row open and is not blocked; set 2 is busy for tRFCsb
+    model.step(29, [command(29, 0, CMD_RD, bg=5, ba=1, row=9)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(30, [command(30, 0, CMD_ACT, bg=0, ba=2)])
+    assert caught.value.rule == "tRFCsb"
+    assert model.set_refreshes(0, 2) == 1 and model.set_refreshes(0, 1) == 0
+
+
+def test_refsb_after_tRFCsb():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_REFSB, ba=3)])
+    model.step(15, [command(15, 0, CMD_ACT, bg=7, ba=3)])  # 40 clocks later, tRFCsb 40
+
+
+def test_refsb_needs_closed_set():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, bg=6, ba=1)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(30, [command(30, 0, CMD_REFSB, ba=1)])
+    assert caught.value.rule == "refresh_bank_open"
+
+
+def test_refsb_needs_trp():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, bg=6, ba=1)])
+    model.step(22, [command(22, 0, CMD_PRESB, ba=1)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(27, [command(27, 0, CMD_REFSB, ba=1)])  # 40 clocks after PREsb
+    assert caught.value.rule == "tRP"
+
+
+def test_presb_respects_tras():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, bg=2, ba=0)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(15, [command(15, 0, CMD_PRESB, ba=0)])
+    assert caught.value.rule == "tRAS"
+
+
+def test_rfmab_like_refab():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_ACT, rank=1)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(30, [command(30, 0, CMD_RFMAB, rank=1)])
+    assert caught.value.rule == "refresh_bank_open"
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_RFMAB, rank=1)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(15, [command(15, 0, CMD_ACT, rank=1, bg=4)])  # 40 clocks, tRFC 80
+    assert caught.value.rule == "tRFC"
+    assert model.refreshes(1) == 0, "RFMab counted as a refresh"
+
+
+def test_rfmsb_blocks_its_set():
+    model = started_model()
+    model.step(10, [command(10, 0, CMD_RFMSB, ba=0)])
+    model.step(11, [command(11, 0, CMD_ACT, bg=0, ba=1)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(12, [command(12, 0, CMD_ACT, lane=2, bg=5, ba=0)])
+    assert caught.value.rule == "tRFCsb"
+
+
+@pytest.mark.parametrize("first,second", [(CMD_PRE, CMD_PRESB), (CMD_PRESB, CMD_PREAB), (CMD_PREAB, CMD_PRE)])
+def test_tppd_between_precharges(first, second):
+    model = started_model()
+    model.step(10, [command(10, 0, first, ba=1), command(10, 2, second, ba=2)])
+    model = started_model()
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(10, [command(10, 3, first, ba=1), command(10, 4, second, ba=2)])
+    assert caught.value.rule == "tPPD"
+
+
+def test_tppd_other_rank_free():
+    model = started_model()
+    model.step(10, [command(10, 3, CMD_PRESB, ba=1), command(10, 4, CMD_PRE, rank=1)])
+
+
+# REFRESH BOUNDS
+
+
+def refresh_at(model, cycle, code, ranks=(0, 1), sets=(0,)):
+    commands = []
+    slot = 0
+    for rank in ranks:
+        for ba in sets:
+            commands.append(command(cycle, slot, code, rank=rank, ba=ba))
+            slot += 1
+    model.step(cycle, commands)
+
+
+def test_pull_in_bound():
+    model = started_model()
+    refresh_at(model, 10, CMD_REFAB)  # the one owed at the start
+    with pytest.raises(DeviceViolation) as caught:
+        refresh_at(model, 30, CMD_REFAB)
+    assert caught.value.rule == "refresh_pull_in"
+
+
+def test_pull_in_allowed():
+    model = started_model(replace(FAST, pullin_max=2))
+    for cycle in (10, 30, 50):
+        refresh_at(model, cycle, CMD_REFAB)
+    assert model.pulled_in() == 2 * 2 * 4  # two early refreshes of each set of both ranks
+    with pytest.raises(DeviceViolation) as caught:
+        refresh_at(model, 70, CMD_REFAB)
+    assert caught.value.rule == "refresh_pull_in"
+
+
+def test_same_bank_deadline_per_set():
+    model = started_model()
+    model.set_modes(True, False)
+    period = FAST.t_refi // 8
+    with pytest.raises(DeviceViolation) as caught:
+        for index in range(8):
+            cycle = 10 + index * period
+            refresh_at(model, cycle, CMD_REFSB, sets=(0, 1, 2))
+            idle(model, cycle + 1, cycle + period)
+    assert caught.value.rule == "refresh_deadline"
+    assert "bank set 3" in str(caught.value)
+
+
+def test_same_bank_rotation_keeps_deadline():
+    model = started_model()
+    model.set_modes(True, False)
+    period = FAST.t_refi // 8
+    idle(model, 1, 10)
+    for index in range(8):
+        cycle = 10 + index * period
+        for ba in range(4):
+            refresh_at(model, cycle + 10 * ba, CMD_REFSB, sets=(ba,))
+            idle(model, cycle + 10 * ba + 1, cycle + 10 * ba + 10)
+        idle(model, cycle + 40, cycle + period)
+    assert all(model.set_refreshes(rank, ba) == 8 for rank in range(2) for ba in range(4))
+
+
+def test_refab_counts_for_every_set():
+    model = started_model()
+    model.set_modes(True, False)
+    refresh_at(model, 10, CMD_REFAB)
+    assert [model.set_refreshes(0, ba) for ba in range(4)] == [1, 1, 1, 1]
+
+
+def test_refsb_in_all_bank_mode():
+    model = started_model()
+    model.set_modes(False, False)
+    with pytest.raises(DeviceViolation) as caught:
+        refresh_at(model, 10, CMD_REFSB)
+    assert caught.value.rule == "refresh_mode"
+
+
+@pytest.mark.parametrize("all_bank,code", [(False, CMD_RFMAB), (True, CMD_RFMSB)])
+def test_rfm_mode(all_bank, code):
+    model = started_model()
+    model.set_modes(False, all_bank)
+    with pytest.raises(DeviceViolation) as caught:
+        refresh_at(model, 10, code)
+    assert caught.value.rule == "rfm_mode"
+
+
+def test_refresh_block_at_budget():
+    model = started_model()
+    period = FAST.t_refi // 8
+
+    # With four refreshes postponed, the fifth is due at its budget from about four tREFI on
+    late = 4 * period + (model.block_margin // 8) + 4
+    idle(model, 1, late)
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(late, [command(late, 0, CMD_ACT, rank=1, bg=2, ba=3)])
+    assert caught.value.rule == "refresh_block"
+
+
+def test_refresh_block_other_set_free():
+    model = started_model()
+    model.set_modes(True, False)
+    period = FAST.t_refi // 8
+    late = 4 * period + (model.block_margin // 8) + 4
+    idle(model, 1, 20)
+    refresh_at(model, 20, CMD_REFSB, ranks=(1,), sets=(0, 1, 2))
+    idle(model, 21, late)
+    model.step(late, [command(late, 0, CMD_ACT, rank=1, bg=2, ba=0)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(late + 1, [command(late + 1, 0, CMD_ACT, rank=1, bg=3, ba=3)])
+    assert caught.value.rule == "refresh_block"
+
+
+# ROW HAMMER
+
+HAMMER = replace(FAST, rh_threshold=4)
+HAMMER_PERIOD = 17  # cycles per ACT of one bank: PRE after tRAS, ACT after tRC and tRP
+
+
+def hammer(model, start, count, bg=0, ba=0, rank=0, rows=(5,)):
+    """ACT and PRE of one bank, cycling over rows. Returns the next free cycle."""
+    cycle = start
+    for index in range(count):
+        model.step(cycle, [command(cycle, 0, CMD_ACT, rank=rank, bg=bg, ba=ba, row=rows[index % len(rows)])])
+        model.step(cycle + 11, [command(cycle + 11, 0, CMD_PRE, rank=rank, bg=bg, ba=ba)])
+        cycle += HAMMER_PERIOD
+    return cycle
+
+
+def test_row_hammer_threshold_reached():
+    model = started_model(HAMMER)
+    hammer(model, 10, 4, bg=2, ba=1)
+    assert model.max_row_acts == 4
+
+
+def test_row_hammer_violation():
+    model = started_model(HAMMER)
+    with pytest.raises(DeviceViolation) as caught:
+        hammer(model, 10, 5, bg=2, ba=1)
+    assert caught.value.rule == "row_hammer"
+
+
+def test_row_hammer_counts_per_row():
+    model = started_model(HAMMER)
+    hammer(model, 10, 8, rows=(5, 6))
+    with pytest.raises(DeviceViolation) as caught:
+        hammer(model, 200, 1, rows=(6,))
+    assert caught.value.rule == "row_hammer"
+
+
+def test_rfmsb_mitigates_its_set():
+    model = started_model(HAMMER)
+    cycle = hammer(model, 10, 4, bg=2, ba=1)
+    model.step(cycle, [command(cycle, 0, CMD_RFMSB, ba=1)])
+    cycle = hammer(model, cycle + 6, 4, bg=2, ba=1)
+    assert [entry[1] for entry in model.mitigations] == [CMD_RFMSB]
+
+
+@pytest.mark.parametrize("code,ba,rank", [(CMD_RFMSB, 2, 0), (CMD_REFAB, 0, 0), (CMD_REFSB, 1, 0), (CMD_RFMAB, 0, 1)])
+def test_row_hammer_not_mitigated(code, ba, rank):
+    model = started_model(HAMMER)
+    cycle = hammer(model, 10, 4, bg=2, ba=1)
+    model.step(cycle, [command(cycle, 0, code, ba=ba, rank=rank)])
+    with pytest.raises(DeviceViolation) as caught:
+        hammer(model, cycle + 12, 1, bg=2, ba=1)
+    assert caught.value.rule == "row_hammer"
+
+
+def test_rfmab_mitigates_its_rank():
+    model = started_model(HAMMER)
+    cycle = hammer(model, 10, 4, bg=2, ba=1)
+    model.step(cycle, [command(cycle, 0, CMD_RFMAB)])
+    hammer(model, cycle + 12, 4, bg=2, ba=1)
 
 
 # TRANSACTION-LEVEL MODEL
