@@ -36,6 +36,26 @@ TESTS = {
         "test_throughput_sequential_read",
         "test_throughput_read_write",
     ],
+    "test_refresh": [
+        "test_refresh_postponed_all_bank",
+        "test_refresh_postponed_same_bank",
+        "test_refresh_pull_in_all_bank",
+        "test_refresh_pull_in_same_bank",
+        "test_row_hammer_single_sided_same_bank_rfm",
+        "test_row_hammer_single_sided_all_bank_rfm",
+        "test_row_hammer_double_sided_same_bank_rfm",
+        "test_row_hammer_double_sided_all_bank_rfm",
+        "test_row_hammer_many_rows_same_bank_rfm",
+        "test_row_hammer_many_rows_all_bank_rfm",
+        "test_row_hammer_both_ranks_same_bank_rfm",
+        "test_row_hammer_both_ranks_all_bank_rfm",
+        "test_refresh_urgent_in_write_drain",
+        "test_rfm_on_floor_read_row",
+        "test_rank_switch_in_faw_with_refresh",
+        "test_row_hits_until_refresh_urgent",
+        "test_act_burst_after_refresh",
+        "test_phy_fatal_with_write_queue_full",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.

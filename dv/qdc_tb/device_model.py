@@ -156,6 +156,9 @@ class DeviceModel:
         self.check_column_row = check_column_row
         self.rng = random.Random(seed)
 
+        # After a fatal PHY error the controller issues nothing, refresh included.
+        self.refresh_stopped = False
+
         # Refresh and RFM modes as sampled at CTRL.ENABLE; None leaves the mode unchecked.
         self.ref_same_bank = None
         self.rfm_all_bank = None
@@ -196,7 +199,6 @@ class DeviceModel:
         self.refresh_log = []  # (clock, code, rank, ba, lead after it)
         self.lead_low = {}  # (rank, ba) -> smallest lead seen at a cycle end
         self.lead_high = {}  # (rank, ba) -> largest lead right after a refresh
-        self.blocked_accesses = 0
 
     def set_modes(self, same_bank, rfm_all_bank):
         """CTRL.REF_SAME_BANK and CTRL.RFM_ALL_BANK as written with CTRL.ENABLE."""
@@ -209,6 +211,7 @@ class DeviceModel:
         self.pending_reads.clear()
         self.read_faults.clear()
         self.first_clock = None
+        self.refresh_stopped = False
         for rank in self.ranks:
             rank.initialised = False
             rank.refreshes = 0.0
@@ -247,6 +250,11 @@ class DeviceModel:
 
     def drop_read(self, after_reads):
         self.read_faults[self.read_count + after_reads] = ("drop", 0)
+
+    def spurious_read(self, cycle, burst=0):
+        """Presents a burst in a cycle where none is due."""
+        self.fault_cycles.append(cycle)
+        self.pending_reads.append([cycle, burst, None])
 
     def _read_slices(self, key):
         slices = self.load(key)
@@ -588,8 +596,12 @@ class DeviceModel:
                 key = (command.rank, command.bg, command.ba, bank.row, command.col >> 4)
                 self._column(command, rank, bank, key)
 
+    def stop_refresh(self):
+        """A fatal PHY error stops every command, so the lower refresh bound no longer applies."""
+        self.refresh_stopped = True
+
     def _check_refresh_deadline(self, cycle):
-        if self.first_clock is None:
+        if self.first_clock is None or self.refresh_stopped:
             return
         clock = SLOTS * cycle + SLOTS - 1
         elapsed = self._elapsed_refi(clock)

@@ -55,8 +55,14 @@ REG_HASH_BA1_RANK = 0x04C
 REG_SCHED_WM = 0x050
 REG_SCHED_PAGE = 0x054
 REG_REF_CFG = 0x060
+REG_RH_CFG = 0x064
 REG_PART_COMMIT = 0x07C
 REG_PART_CFG0 = 0x080
+
+CTRL_ENABLE = 1 << 0
+CTRL_AUTO_PRECHARGE = 1 << 1
+CTRL_REF_SAME_BANK = 1 << 2
+CTRL_RFM_ALL_BANK = 1 << 3
 
 STATUS_INIT_DONE = 1 << 0
 STATUS_PHY_FATAL = 1 << 1
@@ -127,6 +133,8 @@ class Config:
     idle_timeout: int = 32
     auto_precharge: bool = False
     reserves: tuple = (0,) * NUM_PART
+    ref_same_bank: bool = False
+    rfm_all_bank: bool = False
 
     @property
     def capacity(self):
@@ -149,8 +157,18 @@ class Config:
             (REG_HASH_BA1_RANK, self.hash_ba[1] | self.hash_rank << 16),
             (REG_SCHED_WM, self.wm_high | self.wm_low << 8 | self.min_wr_batch << 16),
             (REG_SCHED_PAGE, self.hit_cap | self.idle_timeout << 8),
-            (REG_REF_CFG, t.postpone_max),
+            (REG_REF_CFG, t.postpone_max | t.pullin_max << 4),
+            (REG_RH_CFG, t.rh_threshold),
         ]
+
+    @property
+    def ctrl(self):
+        """CTRL with ENABLE set and the configured mode bits."""
+        value = CTRL_ENABLE
+        value |= CTRL_AUTO_PRECHARGE if self.auto_precharge else 0
+        value |= CTRL_REF_SAME_BANK if self.ref_same_bank else 0
+        value |= CTRL_RFM_ALL_BANK if self.rfm_all_bank else 0
+        return value
 
     # ADDRESS MAP
 
@@ -353,7 +371,8 @@ class TopEnv:
 
     async def enable(self, init_limit=4000):
         self.axi_may_accept = True
-        await self.reg_write(REG_CTRL, 1 | int(self.config.auto_precharge) << 1)
+        self.device.set_modes(self.config.ref_same_bank, self.config.rfm_all_bank)
+        await self.reg_write(REG_CTRL, self.config.ctrl)
         start = self.cycle
         while True:
             status = await self.reg_read(REG_STATUS)
