@@ -510,7 +510,7 @@ class DeviceModel:
                 count <= limit,
                 "refresh_pull_in",
                 command,
-                f"bank set {ba} at {count} refreshes, at most {limit} allowed",
+                f"bank set {ba} at {count} refreshes, at most {limit} allowed (t0 clock {self.first_clock})",
             )
             lead = count - self._elapsed_refi(command.clock)
             key = (command.rank, ba)
