@@ -172,9 +172,10 @@ async def test_rfm_during_update(dut):
         row = 0x100 + index
 
         # Bring the row to one or two below the threshold, then the last ACT and the RFM gap cycles later
-        for _ in range(threshold - (1 if reach else 2) - 1):
+        for _ in range(threshold - 1 if reach else threshold - 2):
             await act_bank(bench, bank, row)
         await act_bank(bench, bank, row)
+        assert bench.model.pending[bank] == reach
         for _ in range(gap - 1):
             await bench.step({})
         await bench.step({3: Cmd(code, rank=rank, ba=ba)})
