@@ -20,9 +20,10 @@ from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
 
-# tREFI of 200 cycles puts the postponement budget of four refreshes at 1,000 cycles.
-REFRESH_TIMING = Timing(t_refi=1600, t_rfc=200, t_rfcsb=100)
-REFI_CYCLES = REFRESH_TIMING.t_refi // 8
+# tREFI of about 200 cycles puts the postponement budget of four refreshes near 1,000 cycles. It is not a whole
+# number of cycles, so a refresh interval rounded to cycles drifts out of the bounds within a few tREFI.
+REFRESH_TIMING = Timing(t_refi=1606, t_rfc=200, t_rfcsb=100)
+REFI_CYCLES = REFRESH_TIMING.t_refi // 8 + 1
 
 # A read may wait behind an urgent refresh and an RFM sequence, but never this long.
 WATCHDOG_CYCLES = 6000
