@@ -46,6 +46,11 @@ LANE_COMMANDS = {
 TWO_CLOCK_COMMANDS = {CMD_ACT, CMD_RD, CMD_WR}
 PRE_TYPE_COMMANDS = {CMD_PRE, CMD_PREAB, CMD_PRESB}
 NEVER = -(10**9)
+TRACKER_ENTRIES = 16
+
+# The last ACT or column command that may still reach an RFM-pending bank shows this many cycles after the ACT
+# that made it pending.
+RFM_PENDING_WINDOW = 5
 
 
 @dataclass
@@ -167,6 +172,7 @@ class DeviceModel:
         # a few cycles to reach tc_issue. A column command or ACT to a set whose refresh has been due at its
         # budget for longer than this many clocks breaks the refresh block rule.
         self.block_margin = 128
+        self.check_rfm_pending = True
         self.reset()
 
     def reset(self):
@@ -194,6 +200,9 @@ class DeviceModel:
 
     def _reset_refresh_state(self):
         self.row_acts = {key: {} for key in self.banks}  # ACTs per row since the bank's last mitigation
+        self.tracker = {key: ([0] * TRACKER_ENTRIES, [0] * TRACKER_ENTRIES) for key in self.banks}
+        self.rfm_pending = {}  # bank -> cycle of the ACT that made it RFM-pending
+        self.rfm_pending_events = 0
         self.max_row_acts = 0
         self.mitigations = []  # (clock, code, rank, ba)
         self.refresh_log = []  # (clock, code, rank, ba, lead after it)
@@ -526,6 +535,8 @@ class DeviceModel:
             keys = [(command.rank, bg, command.ba) for bg in range(NUM_BG)]
         for key in keys:
             self.row_acts[key] = {}
+            self.tracker[key][1][:] = [0] * TRACKER_ENTRIES
+            self.rfm_pending.pop(key, None)
         self.mitigations.append((command.clock, command.code, command.rank, command.ba))
 
     def _check_row_hammer(self, command):
@@ -538,6 +549,30 @@ class DeviceModel:
             "row_hammer",
             command,
             f"ACT number {count} of the row since its bank's last mitigation, RH_THRESHOLD {self.timing.rh_threshold}",
+        )
+
+    def _track(self, command, key):
+        """The controller's space-saving table of the bank, as the specification defines it."""
+        rows, counts = self.tracker[key]
+        hits = [entry for entry in range(TRACKER_ENTRIES) if counts[entry] and rows[entry] == command.row]
+        if hits:
+            entry = hits[0]
+        else:
+            entry = min(range(TRACKER_ENTRIES), key=lambda index: (counts[index], index))
+            rows[entry] = command.row
+        counts[entry] += 1
+        if counts[entry] >= self.timing.rh_threshold and key not in self.rfm_pending:
+            self.rfm_pending[key] = command.cycle
+            self.rfm_pending_events += 1
+
+    def _check_rfm_pending(self, command, key):
+        """No ACT or column command to an RFM-pending bank once the tracker latency has passed."""
+        since = self.rfm_pending.get(key)
+        self._need(
+            since is None or not self.check_rfm_pending or command.cycle - since <= RFM_PENDING_WINDOW,
+            "rfm_pending_access",
+            command,
+            f"bank RFM-pending since the ACT in cycle {since}",
         )
 
     def _check_refresh_block(self, command):
@@ -578,7 +613,8 @@ class DeviceModel:
         elif command.code in (CMD_REFSB, CMD_RFMSB):
             self._refresh(command, rank, self._set_banks(command.rank, command.ba), False)
         else:
-            bank = self.banks[(command.rank, command.bg, command.ba)]
+            bank_key = (command.rank, command.bg, command.ba)
+            bank = self.banks[bank_key]
             self._check_bank_free(bank, command)
             if command.code == CMD_PRE:
                 self._check_pre_spacing(rank, command)
@@ -588,11 +624,14 @@ class DeviceModel:
             elif command.code == CMD_ACT:
                 self._need(command.row >> self.row_bits == 0, "row_range", command)
                 self._check_refresh_block(command)
+                self._check_rfm_pending(command, bank_key)
                 self._activate(command, rank, bank)
                 self._check_row_hammer(command)
+                self._track(command, bank_key)
             else:
                 self._need(command.col & 0xF == 0, "column_low_bits", command)
                 self._check_refresh_block(command)
+                self._check_rfm_pending(command, bank_key)
                 key = (command.rank, command.bg, command.ba, bank.row, command.col >> 4)
                 self._column(command, rank, bank, key)
 

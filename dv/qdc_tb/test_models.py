@@ -537,6 +537,13 @@ HAMMER = replace(FAST, rh_threshold=4)
 HAMMER_PERIOD = 17  # cycles per ACT of one bank: PRE after tRAS, ACT after tRC and tRP
 
 
+def rule_only(timing=HAMMER):
+    """Model that checks the row-hammer rule alone, without the RFM-pending block."""
+    model = started_model(timing)
+    model.check_rfm_pending = False
+    return model
+
+
 def hammer(model, start, count, bg=0, ba=0, rank=0, rows=(5,)):
     """ACT and PRE of one bank, cycling over rows. Returns the next free cycle."""
     cycle = start
@@ -554,14 +561,14 @@ def test_row_hammer_threshold_reached():
 
 
 def test_row_hammer_violation():
-    model = started_model(HAMMER)
+    model = rule_only()
     with pytest.raises(DeviceViolation) as caught:
         hammer(model, 10, 5, bg=2, ba=1)
     assert caught.value.rule == "row_hammer"
 
 
 def test_row_hammer_counts_per_row():
-    model = started_model(HAMMER)
+    model = rule_only()
     hammer(model, 10, 8, rows=(5, 6))
     with pytest.raises(DeviceViolation) as caught:
         hammer(model, 200, 1, rows=(6,))
@@ -578,7 +585,7 @@ def test_rfmsb_mitigates_its_set():
 
 @pytest.mark.parametrize("code,ba,rank", [(CMD_RFMSB, 2, 0), (CMD_REFAB, 0, 0), (CMD_REFSB, 1, 0), (CMD_RFMAB, 0, 1)])
 def test_row_hammer_not_mitigated(code, ba, rank):
-    model = started_model(HAMMER)
+    model = rule_only()
     cycle = hammer(model, 10, 4, bg=2, ba=1)
     model.step(cycle, [command(cycle, 0, code, ba=ba, rank=rank)])
     with pytest.raises(DeviceViolation) as caught:
@@ -591,6 +598,45 @@ def test_rfmab_mitigates_its_rank():
     cycle = hammer(model, 10, 4, bg=2, ba=1)
     model.step(cycle, [command(cycle, 0, CMD_RFMAB)])
     hammer(model, cycle + 12, 4, bg=2, ba=1)
+
+
+def test_rfm_pending_blocks_the_bank():
+    model = started_model(HAMMER)
+    cycle = hammer(model, 10, 4, bg=2, ba=1)  # the fourth ACT makes the bank RFM-pending
+    assert model.rfm_pending_events == 1
+    with pytest.raises(DeviceViolation) as caught:
+        hammer(model, cycle, 1, bg=2, ba=1, rows=(9,))
+    assert caught.value.rule == "rfm_pending_access"
+
+
+def test_rfm_pending_column_window():
+    # A column command within five cycles of the ACT that set the bit may still go, a later one not
+    timing = replace(HAMMER, t_rcd=16, rh_threshold=1)
+    model = started_model(timing)
+    model.step(10, [command(10, 0, CMD_ACT, bg=3, row=4)])
+    model.step(15, [command(15, 0, CMD_RD, bg=3, row=4)])
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(16, [command(16, 0, CMD_RD, bg=3, row=4, col=1)])
+    assert caught.value.rule == "rfm_pending_access"
+
+
+def test_rfm_clears_pending():
+    model = started_model(HAMMER)
+    cycle = hammer(model, 10, 4, bg=2, ba=1)
+    model.step(cycle, [command(cycle, 0, CMD_RFMSB, ba=1)])
+    hammer(model, cycle + 6, 3, bg=2, ba=1)
+    assert model.rfm_pending_events == 1
+
+
+def test_tracker_table_counts_by_replacement():
+    # Seventeen rows in turn: the 49th ACT brings a replaced entry to 4 while no row has had more than 3
+    model = started_model(HAMMER)
+    rows = tuple(range(1, 18))
+    cycle = hammer(model, 10, 49, bg=5, ba=3, rows=rows)
+    assert model.rfm_pending_events == 1 and model.max_row_acts == 3
+    with pytest.raises(DeviceViolation) as caught:
+        hammer(model, cycle, 1, bg=5, ba=3, rows=rows)
+    assert caught.value.rule == "rfm_pending_access"
 
 
 # TRANSACTION-LEVEL MODEL
