@@ -14,12 +14,15 @@ module qdc_rh_tracker_tb
     input  logic [  NUM_LANE*BA_W-1:0] issue_ba_i,
     input  logic [ NUM_LANE*ROW_W-1:0] issue_row_i,
     input  logic [ NUM_LANE*COL_W-1:0] issue_col_i,
-    input  logic [ NUM_LANE*PART_W-1:0] issue_part_i,
+    input  logic [NUM_LANE*PART_W-1:0] issue_part_i,
     output logic [       NUM_BANK-1:0] rh_ref_rfm_pending_o
 );
 
-  qdc_cfg_t   cfg;
-  qdc_issue_t tc_issue[NUM_LANE];
+  qdc_cfg_t          cfg;
+  qdc_issue_t        tc_issue          [NUM_LANE];
+  logic       [31:0] rh_threshold_wide;
+
+  assign rh_threshold_wide = 32'(rh_threshold_i);
 
   // CONFIGURATION
   always_comb begin
@@ -27,7 +30,7 @@ module qdc_rh_tracker_tb
     cfg.enable = enable_i;
     cfg.map.two_ranks = 1'b1;
     cfg.map.row_bits = 5'd16;
-    cfg.refresh.rh_threshold = rh_threshold_i;
+    cfg.refresh.rh_threshold = rh_threshold_wide[$bits(cfg.refresh.rh_threshold)-1:0];
   end
 
   // ISSUE LANES
