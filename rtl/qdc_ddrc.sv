@@ -320,7 +320,6 @@ module qdc_ddrc
   // REFRESH AND ROW HAMMER
   // The row-hammer tracker drives the pending bits.
   logic [NUM_BANK-1:0] rh_ref_rfm_pending;
-  assign rh_ref_rfm_pending = '0;
 
   // An RFM-pending bank is blocked from the cycle its tracker bit rises, with no register in
   // between, because the tracker latency budget counts on it.
@@ -341,10 +340,6 @@ module qdc_ddrc
   );
 
   // ROW-HAMMER TRACKER
-  // The refresh unit takes the pending vector once it runs the RFM sequence.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_BANK-1:0] rh_ref_rfm_pending;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   qdc_rh_tracker u_rh_tracker (
     .clk_i               (clk),
