@@ -168,9 +168,10 @@ class DeviceModel:
         self.ref_same_bank = None
         self.rfm_all_bank = None
 
-        # The controller counts tREFI from its own start, a few cycles after the first PREab, and its block takes
-        # a few cycles to reach tc_issue. A column command or ACT to a set whose refresh has been due at its
-        # budget for longer than this many clocks breaks the refresh block rule.
+        # The controller counts tREFI from its own start, a few cycles after the first PREab, may run each rank or
+        # set up to a quarter of tREFI behind that, and its block takes a few cycles to reach tc_issue. A column
+        # command or ACT to a set whose refresh has been due at its budget for longer than this many clocks plus
+        # a quarter of tREFI breaks the refresh block rule.
         self.block_margin = 128
         self.check_rfm_pending = True
         self.reset()
@@ -580,13 +581,13 @@ class DeviceModel:
         if self.first_clock is None or self.block_margin is None:
             return
         t = self.timing
-        due = (command.clock - self.first_clock - self.block_margin) // t.t_refi
+        due = (command.clock - self.first_clock - self.block_margin - t.t_refi // 4) // t.t_refi
         count = self.ranks[command.rank].set_refreshes[command.ba]
         self._need(
             due - count < t.postpone_max,
             "refresh_block",
             command,
-            f"bank set {command.ba} at {count} refreshes has been due at its budget for over {self.block_margin} clocks",
+            f"bank set {command.ba} at {count} refreshes has been due at its budget for over a quarter tREFI",
         )
 
     def _command(self, command):

@@ -510,7 +510,7 @@ def test_refresh_block_at_budget():
     period = FAST.t_refi // 8
 
     # With four refreshes postponed, the fifth is due at its budget from about four tREFI on
-    late = 4 * period + (model.block_margin // 8) + 4
+    late = 4 * period + (model.block_margin + FAST.t_refi // 4) // 8 + 4
     idle(model, 1, late)
     with pytest.raises(DeviceViolation) as caught:
         model.step(late, [command(late, 0, CMD_ACT, rank=1, bg=2, ba=3)])
@@ -521,7 +521,7 @@ def test_refresh_block_other_set_free():
     model = started_model()
     model.set_modes(True, False)
     period = FAST.t_refi // 8
-    late = 4 * period + (model.block_margin // 8) + 4
+    late = 4 * period + (model.block_margin + FAST.t_refi // 4) // 8 + 4
     idle(model, 1, 20)
     refresh_at(model, 20, CMD_REFSB, ranks=(1,), sets=(0, 1, 2))
     idle(model, 21, late)
