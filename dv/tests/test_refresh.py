@@ -220,10 +220,12 @@ async def row_hammer(dut, pattern, all_bank, ranks=(0,), threshold=32, cycles=26
     await env.drain(limit=WATCHDOG_CYCLES)
     refresh_summary(env, f"{pattern}-sided hammer" if pattern != "many" else "17 rows per bank")
 
-    # The device model checked the rule at every ACT; the run must also have needed mitigation
+    # The device model checked the rule at every ACT; the run must also have needed mitigation. An RFMab clears
+    # every table of its rank, so all-bank mode needs fewer.
     code = CMD_RFMAB if all_bank else CMD_RFMSB
     mitigated = [m for m in env.device.mitigations if m[1] == code]
-    assert len(mitigated) >= 4, f"only {len(mitigated)} mitigations in the attack"
+    needed = 2 if all_bank else 4
+    assert len(mitigated) >= needed, f"only {len(mitigated)} mitigations in the attack"
     assert {m[2] for m in mitigated} == set(ranks), "not every hammered rank was mitigated"
     return env
 
@@ -248,16 +250,16 @@ async def test_row_hammer_double_sided_all_bank_rfm(dut):
     await row_hammer(dut, "double", all_bank=True)
 
 
-# Seventeen rows in turn miss the 16-entry table on every ACT, so counts climb by replacement. A threshold of 8
-# brings the first RFM after about 130 ACTs of a bank instead of 500.
+# Seventeen rows in turn miss the 16-entry table on every ACT, so counts climb by replacement. A threshold of 6
+# brings the first RFM after about 100 ACTs of a bank instead of 500.
 @cocotb.test()
 async def test_row_hammer_many_rows_same_bank_rfm(dut):
-    await row_hammer(dut, "many", all_bank=False, threshold=8, cycles=3200)
+    await row_hammer(dut, "many", all_bank=False, threshold=6, cycles=3200)
 
 
 @cocotb.test()
 async def test_row_hammer_many_rows_all_bank_rfm(dut):
-    await row_hammer(dut, "many", all_bank=True, threshold=8, cycles=3200)
+    await row_hammer(dut, "many", all_bank=True, threshold=6, cycles=3200)
 
 
 @cocotb.test()
@@ -293,7 +295,7 @@ async def test_refresh_urgent_in_write_drain(dut):
 async def test_rfm_on_floor_read_row(dut):
     # Partition 1 has a floor and streams row hits of one bank; partition 0 hammers another row of the same bank,
     # so the bank turns RFM-pending while the floor partition needs its open row.
-    timing = replace(REFRESH_TIMING, rh_threshold=32)
+    timing = replace(REFRESH_TIMING, rh_threshold=16)
     config = Config(timing=timing)
     env = await start(dut, config, parts=[(1, part_word(floor=50))])
     rng = random.Random(SEED + 410)
