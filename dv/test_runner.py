@@ -8,7 +8,7 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 REPO = DV.parent
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top"))
+BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top")).resolve()
 FILELIST = Path(os.environ.get("QDC_FILELIST", REPO / "rtl" / "qdc_ddrc.f"))
 SEED = int(os.environ.get("QDC_SEED", "1"))
 RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
@@ -35,6 +35,14 @@ TESTS = {
         "test_throughput_random_read",
         "test_throughput_sequential_read",
         "test_throughput_read_write",
+    ],
+    "test_frontend": [
+        "test_held_read",
+        "test_held_write",
+        "test_raw_requests_mix",
+        "test_aw_before_w",
+        "test_w_before_aw",
+        "test_writes_after_phy_fatal",
     ],
     "test_refresh": [
         "test_refresh_postponed_all_bank",
@@ -169,7 +177,9 @@ def test_top(sim_build, module, testcase):
     run_case(sim_build, module, testcase)
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
-def test_top_known_issue(sim_build, module, testcase):
-    run_case(sim_build, module, testcase)
+if KNOWN_ISSUES:
+
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
+    def test_top_known_issue(sim_build, module, testcase):
+        run_case(sim_build, module, testcase)
