@@ -29,7 +29,7 @@ REFI_CYCLES = REFRESH_TIMING.t_refi // 8 + 1
 WATCHDOG_CYCLES = 6000
 
 # After a fatal PHY error, B responses of writes accepted from then on, as the Errors table gives them
-FATAL_WRITE_RESP = RESP_OKAY
+FATAL_WRITE_RESP = RESP_SLVERR
 
 
 async def start(dut, config, seed=SEED, parts=()):
@@ -446,10 +446,15 @@ async def test_phy_fatal_with_write_queue_full(dut):
         raise AssertionError("the write queue never filled while phy_ready was low")
     await env.cycles(20)
 
-    # A burst where none is due is a fatal PHY error
+    # A burst where none is due is a fatal PHY error. The full queue takes no write until then, and every write
+    # still waiting, at the head of the channel or behind it, is answered as one accepted after the error.
     env.device.spurious_read(env.cycle + 1, burst=rng.randrange(1 << 640))
     env.device.stop_refresh()
     fault = env.cycle + 1
+    waiting = [write for write in early if write.record is None]
+    for write in waiting:
+        write.resp = {FATAL_WRITE_RESP}
+    cocotb.log.info("%d writes accepted before the error, %d waiting", len(early) - len(waiting), len(waiting))
     await env.cycles(30)
     assert await env.reg_read(REG_STATUS) & STATUS_PHY_FATAL, "STATUS.PHY_FATAL not set after a spurious burst"
     await env.wait(early, limit=WATCHDOG_CYCLES)
