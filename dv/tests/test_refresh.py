@@ -426,10 +426,28 @@ async def test_act_burst_after_refresh(dut):
 # FATAL PHY ERROR
 
 
+class FatalTlm(Tlm):
+    """Transaction model that lets chosen writes answer OKAY or SLVERR.
+
+    The Errors table gives no B response for a write whose handshake came before a fatal PHY error but whose B had
+    not been sent, such as one held in the front end behind a full queue.
+    """
+
+    def __init__(self, log=None):
+        super().__init__(log)
+        self.either = set()  # write numbers
+
+    def write_response(self, cycle, bid, bresp):
+        if self.writes and self.writes[0].number in self.either and bresp in (RESP_OKAY, RESP_SLVERR):
+            self.writes[0].resp = bresp
+        return super().write_response(cycle, bid, bresp)
+
+
 @cocotb.test()
 async def test_phy_fatal_with_write_queue_full(dut):
     config = Config(timing=REFRESH_TIMING)
     env = await start(dut, config)
+    env.tlm = FatalTlm(env.log)
     rng = random.Random(SEED + 600)
     lines = [rng.randrange(config.capacity) for _ in range(400)]
 
@@ -454,7 +472,10 @@ async def test_phy_fatal_with_write_queue_full(dut):
     waiting = [write for write in early if write.record is None]
     for write in waiting:
         write.resp = {FATAL_WRITE_RESP}
-    cocotb.log.info("%d writes accepted before the error, %d waiting", len(early) - len(waiting), len(waiting))
+    unanswered = [write for write in early if write.record is not None and not write.done.is_set()]
+    env.tlm.either.update(write.record.number for write in unanswered)
+    cocotb.log.info("%d writes accepted before the error, %d of them without B, %d waiting",
+                    len(early) - len(waiting), len(unanswered), len(waiting))
     await env.cycles(30)
     assert await env.reg_read(REG_STATUS) & STATUS_PHY_FATAL, "STATUS.PHY_FATAL not set after a spurious burst"
     await env.wait(early, limit=WATCHDOG_CYCLES)
