@@ -41,8 +41,9 @@ DR-10  The S2 issue loop is about 45 gate levels.              high     Register
                                                                         order, precomputed counter loads.                    cells (README known issues)
 DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split into S1a and S1b with an "older and same    not yet shown: S1b is estimated at
                                                                         partition" matrix; masks over two cycles.            about 30 levels (README known issues)
-DR-12  All-bank refresh closes a rank about 101 cycles, so     high     Isolation planned in same-bank refresh mode.         planned with same-bank refresh
-       the isolation tail fails.
+DR-12  All-bank refresh closes a rank about 101 cycles, so     high     Same-bank refresh mode. Among urgent sets, those     unit: the urgent-set order test in
+       the isolation tail fails.                                        without a read of an urgent partition go first.      ``dv/unit/ecc/test_refresh.py``; the
+                                                                                                                             isolation target is not yet measured
 DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            planned with the row-hammer tracker
        RAM's event queue.
 ====== ======================================================= ======== ==================================================== ==========================================
@@ -107,10 +108,11 @@ TR-5   A capped partition's four partial writes hold fill      high     A fill i
        indexes 60 to 63 until the window ends. Another                  neither capped nor ACT-limited, and an unpicked
        partition's partial write gets no fill, and its reads            fill gives its index back when its partition becomes
        of that line wait as long.                                       so.
-TR-6   Same-bank refresh under load. Every set is postponed    high     Set j = 4 x rank + ba falls due j x tREFI / 8 after  open
-       to POSTPONE_MAX, one tREFI tick makes all eight urgent           the common tick, so one set is blocked at a time and
-       together and all 64 banks are blocked at once. The               still has tREFI / 8 before its bound. In all-bank
-       isolation tail fails as in DR-12.                                mode the ranks are offset by tREFI / 2.
+TR-6   Same-bank refresh under load. Every set is postponed    high     A set at its budget is refreshed at its own slot,    unit: the same-bank tests in
+       to POSTPONE_MAX, one tREFI tick makes all eight urgent           j x tREFI / 8 after the common tick, before the      ``dv/unit/ecc/test_refresh.py``
+       together and all 64 banks are blocked at once. The               next tick makes it urgent, so one set is blocked at
+       isolation tail fails as in DR-12.                                a time. In all-bank mode the ranks are tREFI / 2
+                                                                        apart.
 TR-7   A core reset a few cycles after an RD. The burst        medium   Read bursts are ignored and not checked until        open
        arrives after the reset has ended, none is due, so               STATUS.INIT_DONE rises again.
        PHY_FATAL is set at once and stays until the next
