@@ -610,13 +610,14 @@ def test_rfm_pending_blocks_the_bank():
 
 
 def test_rfm_pending_column_window():
-    # A column command within five cycles of the ACT that set the bit may still go, a later one not
-    timing = replace(HAMMER, t_rcd=16, rh_threshold=1)
-    model = started_model(timing)
-    model.step(10, [command(10, 0, CMD_ACT, bg=3, row=4)])
-    model.step(15, [command(15, 0, CMD_RD, bg=3, row=4)])
+    # A column command up to the fifth cycle after the ACT that set the bit may still go, one in the sixth not
+    model = started_model(replace(HAMMER, t_rcd=16))
+    cycle = hammer(model, 10, 3, bg=3, rows=(4,))
+    model.step(cycle, [command(cycle, 0, CMD_ACT, bg=3, row=4)])
+    assert model.rfm_pending_events == 1
+    model.step(cycle + 5, [command(cycle + 5, 0, CMD_RD, bg=3, row=4)])
     with pytest.raises(DeviceViolation) as caught:
-        model.step(16, [command(16, 0, CMD_RD, bg=3, row=4, col=1)])
+        model.step(cycle + 6, [command(cycle + 6, 0, CMD_RD, bg=3, row=4, col=1)])
     assert caught.value.rule == "rfm_pending_access"
 
 

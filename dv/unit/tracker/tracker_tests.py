@@ -101,9 +101,9 @@ async def test_both_ranks_every_cycle(dut):
 
 
 @cocotb.test()
-async def test_threshold_one(dut):
-    # Every ACT makes its bank pending
-    bench = await started(dut, threshold=1, seed=SEED + 4)
+async def test_threshold_two(dut):
+    # The smallest legal threshold: the second ACT of any row makes its bank pending
+    bench = await started(dut, threshold=2, seed=SEED + 4)
     rng = bench.rng
 
     def pick(rank, banks):
@@ -111,9 +111,18 @@ async def test_threshold_one(dut):
             return None
         return rng.choice(banks), rng.randrange(1 << 16)
 
-    await bench.traffic(800, pick, act_rate=0.5, rfm_delay=(5, 12))
+    # Few rows per bank, so rows come back before their bank is mitigated
+    rows = [rng.randrange(1 << 16) for _ in range(3)]
+
+    def pick_few(rank, banks):
+        if not banks:
+            return None
+        return rng.choice(banks), rng.choice(rows)
+
+    await bench.traffic(400, pick, act_rate=0.5, rfm_delay=(5, 12))
+    await bench.traffic(800, pick_few, act_rate=0.8, rfm_delay=(5, 12))
     await bench.finish()
-    assert bench.model.pending_events >= 200
+    assert bench.model.pending_events >= 100
 
 
 @cocotb.test()
