@@ -451,6 +451,9 @@ async def test_phy_fatal_with_write_queue_full(dut):
     rng = random.Random(SEED + 600)
     lines = [rng.randrange(config.capacity) for _ in range(400)]
 
+    # A burst before the first RD after reset is dropped without error, so some reads go first
+    await env.wait([env.read(line_addr(line), rid=7) for line in lines[-4:]], limit=WATCHDOG_CYCLES)
+
     # phy_ready low holds every command back, so the write queue fills
     stall = env.cycle + 2
     env.phy_ready_low.update(range(stall, stall + 400))
