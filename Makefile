@@ -23,10 +23,11 @@ UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/tracker_smoke/test_tracker_smoke.py \
 	dv/unit/acct_smoke/test_part_acct_smoke.py \
 	dv/unit/acct/test_acct.py \
-	dv/unit/timing/test_timing.py
+	dv/unit/timing/test_timing.py \
+	dv/unit/tracker/test_tracker.py
 
 test-unit:
-	$(PYTHON) -m pytest -q -p no:cacheprovider $(UNIT_TESTS)
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto --dist loadfile $(UNIT_TESTS)
 
 test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py

@@ -318,20 +318,6 @@ module qdc_ddrc
     .tc_bank_state_o (tc_bank_state)
   );
 
-  // PARTITION ACCOUNTING
-  qdc_part_acct u_part_acct (
-    .clk_i                 (clk),
-    .rst_ni                (rst_core_n),
-    .cfg_i                 (cfg),
-    .part_cfg_i            (part_cfg),
-    .tc_issue_i            (tc_issue),
-    .rq_sched_entry_i      (rq_sched_entry),
-    .wq_sched_entry_i      (wq_sched_entry),
-    .ref_acct_init_done_i  (ref_sched_init_done),
-    .acct_regs_window_end_o(acct_regs_window_end),
-    .acct_part_order_o     (part_order)
-  );
-
   // REFRESH AND ROW HAMMER
   logic [NUM_BANK-1:0] rh_ref_rfm_pending;
 
@@ -359,6 +345,20 @@ module qdc_ddrc
     .ref_tc_maint_o       (ref_tc_maint),
     .ref_sched_block_o    (ref_sched_block),
     .ref_sched_init_done_o(ref_sched_init_done)
+  );
+
+  // PARTITION ACCOUNTING
+  qdc_part_acct u_part_acct (
+    .clk_i                 (clk),
+    .rst_ni                (rst_core_n),
+    .cfg_i                 (cfg),
+    .part_cfg_i            (part_cfg),
+    .tc_issue_i            (tc_issue),
+    .rq_sched_entry_i      (rq_sched_entry),
+    .wq_sched_entry_i      (wq_sched_entry),
+    .ref_acct_init_done_i  (ref_sched_init_done),
+    .acct_regs_window_end_o(acct_regs_window_end),
+    .acct_part_order_o     (part_order)
   );
 
   // PHY INTERFACE AND ECC

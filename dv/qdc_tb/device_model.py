@@ -46,6 +46,11 @@ LANE_COMMANDS = {
 TWO_CLOCK_COMMANDS = {CMD_ACT, CMD_RD, CMD_WR}
 PRE_TYPE_COMMANDS = {CMD_PRE, CMD_PREAB, CMD_PRESB}
 NEVER = -(10**9)
+TRACKER_ENTRIES = 16
+
+# The last ACT or column command that may still reach an RFM-pending bank shows this many cycles after the ACT
+# that made it pending.
+RFM_PENDING_WINDOW = 5
 
 
 @dataclass
@@ -75,6 +80,8 @@ class Timing:
     t_rfcsb: int = 338
     t_refi: int = 10140
     postpone_max: int = 4
+    pullin_max: int = 0
+    rh_threshold: int = 4096
 
 
 @dataclass
@@ -133,6 +140,7 @@ class Rank:
     last_pre: int = NEVER
     busy_until: int = NEVER
     refreshes: float = 0.0
+    set_refreshes: list = field(default_factory=lambda: [0] * NUM_BA)
 
 
 @dataclass
@@ -152,6 +160,20 @@ class DeviceModel:
         self.row_bits = row_bits
         self.check_column_row = check_column_row
         self.rng = random.Random(seed)
+
+        # After a fatal PHY error the controller issues nothing, refresh included.
+        self.refresh_stopped = False
+
+        # Refresh and RFM modes as sampled at CTRL.ENABLE; None leaves the mode unchecked.
+        self.ref_same_bank = None
+        self.rfm_all_bank = None
+
+        # The controller counts tREFI from its own start, a few cycles after the first PREab, may run each rank or
+        # set up to a quarter of tREFI behind that, and its block takes a few cycles to reach tc_issue. A column
+        # command or ACT to a set whose refresh has been due at its budget for longer than this many clocks plus
+        # a quarter of tREFI breaks the refresh block rule.
+        self.block_margin = 128
+        self.check_rfm_pending = True
         self.reset()
 
     def reset(self):
@@ -175,6 +197,23 @@ class DeviceModel:
         self.column_cycles = []
         self.rank_switches_in_faw = 0
         self.fault_cycles = []
+        self._reset_refresh_state()
+
+    def _reset_refresh_state(self):
+        self.row_acts = {key: {} for key in self.banks}  # ACTs per row since the bank's last mitigation
+        self.tracker = {key: ([0] * TRACKER_ENTRIES, [0] * TRACKER_ENTRIES) for key in self.banks}
+        self.rfm_pending = {}  # bank -> cycle of the ACT that made it RFM-pending
+        self.rfm_pending_events = 0
+        self.max_row_acts = 0
+        self.mitigations = []  # (clock, code, rank, ba)
+        self.refresh_log = []  # (clock, code, rank, ba, lead after it)
+        self.lead_low = {}  # (rank, ba) -> smallest lead seen at a cycle end
+        self.lead_high = {}  # (rank, ba) -> largest lead right after a refresh
+
+    def set_modes(self, same_bank, rfm_all_bank):
+        """CTRL.REF_SAME_BANK and CTRL.RFM_ALL_BANK as written with CTRL.ENABLE."""
+        self.ref_same_bank = bool(same_bank)
+        self.rfm_all_bank = bool(rfm_all_bank)
 
     def controller_reset(self):
         """Core reset of the controller: commands in flight are lost, the DRAM keeps its state and data."""
@@ -182,9 +221,14 @@ class DeviceModel:
         self.pending_reads.clear()
         self.read_faults.clear()
         self.first_clock = None
+        self.refresh_stopped = False
         for rank in self.ranks:
             rank.initialised = False
             rank.refreshes = 0.0
+            rank.set_refreshes = [0] * NUM_BA
+
+        # The controller's tracker starts empty again, so the row-hammer window restarts with the refresh bounds.
+        self._reset_refresh_state()
 
     # STORAGE
 
@@ -216,6 +260,11 @@ class DeviceModel:
 
     def drop_read(self, after_reads):
         self.read_faults[self.read_count + after_reads] = ("drop", 0)
+
+    def spurious_read(self, cycle, burst=0):
+        """Presents a burst in a cycle where none is due."""
+        self.fault_cycles.append(cycle)
+        self.pending_reads.append([cycle, burst, None])
 
     def _read_slices(self, key):
         slices = self.load(key)
@@ -446,10 +495,100 @@ class DeviceModel:
         else:
             for bank in banks:
                 bank.busy_until = command.clock + t.t_rfcsb
+        if command.code in (CMD_REFAB, CMD_REFSB):
+            self._count_refresh(command, rank)
+        else:
+            self._mitigate(command)
+
+    def _elapsed_refi(self, clock):
+        return (clock - self.first_clock) // self.timing.t_refi
+
+    def _count_refresh(self, command, rank):
+        t = self.timing
         if command.code == CMD_REFAB:
             rank.refreshes += 1
-        elif command.code == CMD_REFSB:
+            sets = range(NUM_BA)
+        else:
+            self._need(self.ref_same_bank is not False, "refresh_mode", command, "REFsb in all-bank mode")
             rank.refreshes += 1 / NUM_BA
+            sets = [command.ba]
+        limit = self._elapsed_refi(command.clock) + 1 + t.pullin_max
+        for ba in sets:
+            rank.set_refreshes[ba] += 1
+            count = rank.set_refreshes[ba]
+            self._need(
+                count <= limit,
+                "refresh_pull_in",
+                command,
+                f"bank set {ba} at {count} refreshes, at most {limit} allowed (t0 clock {self.first_clock})",
+            )
+            lead = count - self._elapsed_refi(command.clock)
+            key = (command.rank, ba)
+            self.lead_high[key] = max(self.lead_high.get(key, lead), lead)
+            self.refresh_log.append((command.clock, command.code, command.rank, ba, lead))
+
+    def _mitigate(self, command):
+        if command.code == CMD_RFMAB:
+            self._need(self.rfm_all_bank is not False, "rfm_mode", command, "RFMab with CTRL.RFM_ALL_BANK clear")
+            keys = [(command.rank, bg, ba) for bg in range(NUM_BG) for ba in range(NUM_BA)]
+        else:
+            self._need(self.rfm_all_bank is not True, "rfm_mode", command, "RFMsb with CTRL.RFM_ALL_BANK set")
+            keys = [(command.rank, bg, command.ba) for bg in range(NUM_BG)]
+        for key in keys:
+            self.row_acts[key] = {}
+            self.tracker[key][1][:] = [0] * TRACKER_ENTRIES
+            self.rfm_pending.pop(key, None)
+        self.mitigations.append((command.clock, command.code, command.rank, command.ba))
+
+    def _check_row_hammer(self, command):
+        acts = self.row_acts[(command.rank, command.bg, command.ba)]
+        count = acts.get(command.row, 0) + 1
+        acts[command.row] = count
+        self.max_row_acts = max(self.max_row_acts, count)
+        self._need(
+            count <= self.timing.rh_threshold,
+            "row_hammer",
+            command,
+            f"ACT number {count} of the row since its bank's last mitigation, RH_THRESHOLD {self.timing.rh_threshold}",
+        )
+
+    def _track(self, command, key):
+        """The controller's space-saving table of the bank, as the specification defines it."""
+        rows, counts = self.tracker[key]
+        hits = [entry for entry in range(TRACKER_ENTRIES) if counts[entry] and rows[entry] == command.row]
+        if hits:
+            entry = hits[0]
+        else:
+            entry = min(range(TRACKER_ENTRIES), key=lambda index: (counts[index], index))
+            rows[entry] = command.row
+        counts[entry] += 1
+        if counts[entry] >= self.timing.rh_threshold and key not in self.rfm_pending:
+            self.rfm_pending[key] = command.cycle
+            self.rfm_pending_events += 1
+
+    def _check_rfm_pending(self, command, key):
+        """No ACT or column command to an RFM-pending bank once the tracker latency has passed."""
+        since = self.rfm_pending.get(key)
+        self._need(
+            since is None or not self.check_rfm_pending or command.cycle - since <= RFM_PENDING_WINDOW,
+            "rfm_pending_access",
+            command,
+            f"bank RFM-pending since the ACT in cycle {since}",
+        )
+
+    def _check_refresh_block(self, command):
+        """No ACT or column command to a set whose refresh has fallen due at its budget and not yet issued."""
+        if self.first_clock is None or self.block_margin is None:
+            return
+        t = self.timing
+        due = (command.clock - self.first_clock - self.block_margin - t.t_refi // 4) // t.t_refi
+        count = self.ranks[command.rank].set_refreshes[command.ba]
+        self._need(
+            due - count < t.postpone_max,
+            "refresh_block",
+            command,
+            f"bank set {command.ba} at {count} refreshes has been due at its budget for over a quarter tREFI",
+        )
 
     def _command(self, command):
         self._need(0 <= command.slot < SLOTS, "slot_range", command)
@@ -475,7 +614,8 @@ class DeviceModel:
         elif command.code in (CMD_REFSB, CMD_RFMSB):
             self._refresh(command, rank, self._set_banks(command.rank, command.ba), False)
         else:
-            bank = self.banks[(command.rank, command.bg, command.ba)]
+            bank_key = (command.rank, command.bg, command.ba)
+            bank = self.banks[bank_key]
             self._check_bank_free(bank, command)
             if command.code == CMD_PRE:
                 self._check_pre_spacing(rank, command)
@@ -484,24 +624,37 @@ class DeviceModel:
                     self._close(bank, command.clock)
             elif command.code == CMD_ACT:
                 self._need(command.row >> self.row_bits == 0, "row_range", command)
+                self._check_refresh_block(command)
+                self._check_rfm_pending(command, bank_key)
                 self._activate(command, rank, bank)
+                self._check_row_hammer(command)
+                self._track(command, bank_key)
             else:
                 self._need(command.col & 0xF == 0, "column_low_bits", command)
+                self._check_refresh_block(command)
+                self._check_rfm_pending(command, bank_key)
                 key = (command.rank, command.bg, command.ba, bank.row, command.col >> 4)
                 self._column(command, rank, bank, key)
 
+    def stop_refresh(self):
+        """A fatal PHY error stops every command, so the lower refresh bound no longer applies."""
+        self.refresh_stopped = True
+
     def _check_refresh_deadline(self, cycle):
-        if self.first_clock is None:
+        if self.first_clock is None or self.refresh_stopped:
             return
-        t = self.timing
         clock = SLOTS * cycle + SLOTS - 1
-        owed = (clock - self.first_clock) // t.t_refi - t.postpone_max
+        elapsed = self._elapsed_refi(clock)
+        owed = elapsed - self.timing.postpone_max
         for index in range(self.num_ranks()):
-            if self.ranks[index].refreshes < owed:
-                raise DeviceViolation(
-                    "refresh_deadline",
-                    f"rank {index} has {self.ranks[index].refreshes} refreshes at clock {clock}, needs {owed}",
-                )
+            for ba, count in enumerate(self.ranks[index].set_refreshes):
+                key = (index, ba)
+                self.lead_low[key] = min(self.lead_low.get(key, count - elapsed), count - elapsed)
+                if count < owed:
+                    raise DeviceViolation(
+                        "refresh_deadline",
+                        f"rank {index} bank set {ba} has {count} refreshes at clock {clock}, needs {owed}",
+                    )
 
     # CYCLE INTERFACE
 
@@ -546,3 +699,10 @@ class DeviceModel:
 
     def refreshes(self, rank):
         return self.ranks[rank].refreshes
+
+    def set_refreshes(self, rank, ba):
+        return self.ranks[rank].set_refreshes[ba]
+
+    def pulled_in(self):
+        """Refreshes issued ahead of the one owed at the time, over every rank and set."""
+        return sum(1 for entry in self.refresh_log if entry[4] > 1)
