@@ -5,6 +5,7 @@ module qdc_fe_read
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             enable_i,
+    input  logic                             phy_fatal_i,
     input  qdc_map_cfg_t                     map_cfg_i,
     input  qdc_part_cfg_t   [  NUM_PART-1:0] part_cfg_i,
     input  logic            [  NUM_PART-1:0] capped_i,
@@ -27,8 +28,7 @@ module qdc_fe_read
     output logic            [           7:0] fe_rb_alloc_len_o,
     input  logic                             rb_fe_release_valid_i,
     input  logic            [  RQ_IDX_W-1:0] rb_fe_release_idx_i,
-    input  logic            [    PART_W-1:0] rb_fe_release_part_i,
-    input  logic                             rb_fe_release_counted_i
+    input  logic            [    PART_W-1:0] rb_fe_release_part_i
 );
 
   localparam logic [2:0] LINE_SIZE = 3'(LINE_OFFSET_W);
@@ -58,7 +58,6 @@ module qdc_fe_read
   logic                          head_valid;
   ar_request_t                   head;
   logic                          ar_take;
-  logic                          ar_counted;
 
   logic           [ RQ_HOST-1:0] free_q;
   logic           [ RQ_HOST-1:0] free_d;
@@ -70,11 +69,13 @@ module qdc_fe_read
   logic           [ RQ_HOST-1:0] first_rest_onehot;
   logic           [RQ_IDX_W-1:0] first_rest_idx;
   logic                          free_next;
-  logic                          error_ready_q;
 
   localparam int unsigned RESERVE_W = $bits(part_cfg_i[0].reserve);
 
   logic           [NUM_PART-1:0]                part_ready;
+  logic           [NUM_PART-1:0]                part_open;  // cap and ACT limit aside
+  logic           [NUM_PART-1:0]                dram_capped;
+  logic           [NUM_PART-1:0]                dram_act_limited;
   logic           [NUM_PART-1:0][RESERVE_W-1:0] reserve;
 
   logic                                         install_valid_q;
@@ -113,13 +114,13 @@ module qdc_fe_read
   // HANDSHAKE AND HOLD REGISTER
   // ARREADY comes from a flop. A request accepted in a cycle in which it cannot get
   // its index and credit waits in the hold register, and ARREADY stays low until it
-  // has left. An error read needs a return-buffer index but no partition credit.
+  // has left. An error read needs no DRAM, so a capped or ACT-limited partition may
+  // still take one from its reserve or the pool.
   assign s_axi_arready = arready_q;
   assign ar_handshake = s_axi_arvalid && arready_q;
   assign head_valid = hold_valid_q || ar_handshake;
   assign head = hold_valid_q ? hold_q : ar_live;
-  assign ar_take = head_valid && (head.error ? error_ready_q : part_ready[head.part]);
-  assign ar_counted = ar_take && !head.error;
+  assign ar_take = head_valid && (head.error ? part_open[head.part] : part_ready[head.part]);
   assign hold_valid_d = head_valid && !ar_take;
   assign arready_d = enable_i && !hold_valid_d;
 
@@ -185,16 +186,19 @@ module qdc_fe_read
       free_q <= '1;
       alloc_onehot <= RQ_HOST'(1);
       alloc_idx <= '0;
-      error_ready_q <= 1'b0;
     end else begin
       free_q <= free_d;
       alloc_onehot <= ar_take ? first_rest_onehot : first_all_onehot;
       alloc_idx <= ar_take ? first_rest_idx : first_all_idx;
-      error_ready_q <= enable_i && free_next;
     end
   end
 
   // PARTITION CREDIT
+  // Every read counts in its partition's occupancy until its R handshake. After a fatal PHY
+  // error no read needs the DRAM, so cap and ACT limit no longer close a partition.
+  assign dram_capped = capped_i & ~{NUM_PART{phy_fatal_i}};
+  assign dram_act_limited = act_limited_i & ~{NUM_PART{phy_fatal_i}};
+
   always_comb begin
     for (int unsigned part = 0; part < NUM_PART; part++) begin
       reserve[part] = part_cfg_i[part].reserve;
@@ -209,16 +213,17 @@ module qdc_fe_read
       .rst_ni          (rst_ni),
       .enable_i        (enable_i),
       .reserve_i       (reserve),
-      .capped_i        (capped_i),
-      .act_limited_i   (act_limited_i),
-      .alloc_valid_i   (ar_counted),
+      .capped_i        (dram_capped),
+      .act_limited_i   (dram_act_limited),
+      .alloc_valid_i   (ar_take),
       .alloc_part_i    (head.part),
-      .release_valid_i ({1'b0, rb_fe_release_valid_i && rb_fe_release_counted_i}),
+      .release_valid_i ({1'b0, rb_fe_release_valid_i}),
       .release_part_i  ({PART_W'(0), rb_fe_release_part_i}),
       .room_next_i     (free_next),
       .port_open_next_i(arready_d),
       .port_any_next_i (1'b0),
       .part_ready_o    (part_ready),
+      .part_open_o     (part_open),
       .port_ready_o    (rd_part_ready_o)
   );
 
@@ -228,7 +233,7 @@ module qdc_fe_read
       install_valid_q  <= 1'b0;
       rb_alloc_valid_q <= 1'b0;
     end else begin
-      install_valid_q  <= ar_counted;
+      install_valid_q  <= ar_take && !head.error;
       rb_alloc_valid_q <= ar_take;
     end
   end

@@ -114,6 +114,10 @@ module qdc_fe_write
   logic                         aux_ready_q;
   logic                         aux_ready_d;
   logic        [  NUM_PART-1:0] part_ready;
+  // Error writes take no write entry, so they need no credit at all.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [  NUM_PART-1:0] part_open;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                         drain_q;
   logic                         drain_d;
 
@@ -375,6 +379,7 @@ module qdc_fe_write
       .port_open_next_i(awready_d && wready_d),
       .port_any_next_i (phy_fatal_i && aux_ready_d),
       .part_ready_o    (part_ready),
+      .part_open_o     (part_open),
       .port_ready_o    (wr_part_ready_o)
   );
 

@@ -19,6 +19,7 @@ module qdc_part_credit
     input logic port_open_next_i,  // the channel's AXI ready is high next cycle
     input logic port_any_next_i,  // every partition may present next cycle
     output logic [NUM_PART-1:0] part_ready_o,
+    output logic [NUM_PART-1:0] part_open_o,  // as part_ready_o, cap and ACT limit aside
     output logic [NUM_PART-1:0] port_ready_o
 );
 
@@ -36,6 +37,8 @@ module qdc_part_credit
   logic                                     pool_open_d;
   logic        [NUM_PART-1:0]               part_ready_d;
   logic        [NUM_PART-1:0]               part_ready_q;
+  logic        [NUM_PART-1:0]               part_open_d;
+  logic        [NUM_PART-1:0]               part_open_q;
   logic        [NUM_PART-1:0]               port_ready_d;
   logic        [NUM_PART-1:0]               port_ready_q;
 
@@ -110,6 +113,7 @@ module qdc_part_credit
   // READY BITS
   always_comb begin
     for (int unsigned part = 0; part < NUM_PART; part++) begin
+      part_open_d[part] = enable_i && room_next_i && (below_reserve_d[part] || pool_open_d);
       part_ready_d[part] = enable_i && room_next_i
           && (below_reserve_d[part]
               || (pool_open_d && !capped_i[part] && !act_limited_i[part]));
@@ -123,14 +127,17 @@ module qdc_part_credit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_ready_q <= '0;
+      part_open_q  <= '0;
       port_ready_q <= '0;
     end else begin
       part_ready_q <= part_ready_d;
+      part_open_q  <= part_open_d;
       port_ready_q <= port_ready_d;
     end
   end
 
   assign part_ready_o = part_ready_q;
+  assign part_open_o  = part_open_q;
   assign port_ready_o = port_ready_q;
 
 endmodule

@@ -26,8 +26,7 @@ module qdc_return_buffer
     input  logic                          s_axi_rready,
     output logic                          rb_fe_release_valid_o,
     output logic         [  RQ_IDX_W-1:0] rb_fe_release_idx_o,
-    output logic         [    PART_W-1:0] rb_fe_release_part_o,
-    output logic                          rb_fe_release_counted_o
+    output logic         [    PART_W-1:0] rb_fe_release_part_o
 );
 
   localparam int unsigned ENTRIES = RQ_HOST;
@@ -47,7 +46,6 @@ module qdc_return_buffer
   logic [ ENTRIES-1:0]               tail_q;  // youngest untaken entry of its ID
   logic [ ENTRIES-1:0]               wait_q;  // predecessor not yet taken
   logic [ ENTRIES-1:0]               no_data_q;
-  logic [ ENTRIES-1:0]               counted_q;
   logic [ ENTRIES-1:0][RQ_IDX_W-1:0] pred_q;
   logic [ ENTRIES-1:0][AXI_ID_W-1:0] id_q;
   logic [ ENTRIES-1:0][         1:0] resp_q;
@@ -169,7 +167,6 @@ module qdc_return_buffer
       tail_q <= '0;
       wait_q <= '0;
       no_data_q <= '0;
-      counted_q <= '0;
       resp_q <= '0;
     end else begin
       for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -180,7 +177,6 @@ module qdc_return_buffer
           tail_q[entry] <= 1'b1;
           wait_q[entry] <= pred_found;
           no_data_q[entry] <= fe_rb_alloc_resp_i != AXI_RESP_OKAY;
-          counted_q[entry] <= fe_rb_alloc_resp_i == AXI_RESP_OKAY;
           resp_q[entry] <= fe_rb_alloc_resp_i;
         end else begin
           if (fe_rb_alloc_valid_i && pred_match[entry]) begin
@@ -267,13 +263,11 @@ module qdc_return_buffer
   logic [         7:0] read_len_q;
   logic [  PART_W-1:0] read_part_q;
   logic                read_no_data_q;
-  logic                read_counted_q;
   logic [AXI_ID_W-1:0] take_id;
   logic [         1:0] take_resp;
   logic [         7:0] take_len;
   logic [  PART_W-1:0] take_part;
   logic                take_no_data;
-  logic                take_counted;
 
   always_comb begin
     take_id = '0;
@@ -281,7 +275,6 @@ module qdc_return_buffer
     take_len = '0;
     take_part = '0;
     take_no_data = 1'b0;
-    take_counted = 1'b0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       if (take_onehot_q[entry]) begin
         take_id |= id_q[entry];
@@ -289,7 +282,6 @@ module qdc_return_buffer
         take_len |= len_q[entry];
         take_part |= part_q[entry];
         take_no_data |= no_data_q[entry];
-        take_counted |= counted_q[entry];
       end
     end
   end
@@ -310,7 +302,6 @@ module qdc_return_buffer
       read_len_q <= take_len;
       read_part_q <= take_part;
       read_no_data_q <= take_no_data;
-      read_counted_q <= take_counted;
     end
   end
 
@@ -322,7 +313,6 @@ module qdc_return_buffer
   logic [SKID_DEPTH-1:0][           1:0] skid_resp_q;
   logic [SKID_DEPTH-1:0][           7:0] skid_len_q;
   logic [SKID_DEPTH-1:0][    PART_W-1:0] skid_part_q;
-  logic [SKID_DEPTH-1:0]                 skid_counted_q;
   logic [SKID_DEPTH-1:0]                 skid_last_q;
   logic [SKID_DEPTH-1:0][AXI_DATA_W-1:0] skid_data_q;
   logic [           7:0]                 head_beat_q;
@@ -374,21 +364,19 @@ module qdc_return_buffer
     for (int unsigned slot = 0; slot < SKID_DEPTH; slot++) begin
       if (skid_load[slot]) begin
         if (skid_from_next[slot]) begin
-          skid_idx_q[slot] <= skid_idx_q[(slot+1)%SKID_DEPTH];
-          skid_id_q[slot] <= skid_id_q[(slot+1)%SKID_DEPTH];
+          skid_idx_q[slot]  <= skid_idx_q[(slot+1)%SKID_DEPTH];
+          skid_id_q[slot]   <= skid_id_q[(slot+1)%SKID_DEPTH];
           skid_resp_q[slot] <= skid_resp_q[(slot+1)%SKID_DEPTH];
-          skid_len_q[slot] <= skid_len_q[(slot+1)%SKID_DEPTH];
+          skid_len_q[slot]  <= skid_len_q[(slot+1)%SKID_DEPTH];
           skid_part_q[slot] <= skid_part_q[(slot+1)%SKID_DEPTH];
-          skid_counted_q[slot] <= skid_counted_q[(slot+1)%SKID_DEPTH];
           skid_last_q[slot] <= skid_last_q[(slot+1)%SKID_DEPTH];
           skid_data_q[slot] <= skid_data_q[(slot+1)%SKID_DEPTH];
         end else begin
-          skid_idx_q[slot] <= read_idx_q;
-          skid_id_q[slot] <= read_id_q;
+          skid_idx_q[slot]  <= read_idx_q;
+          skid_id_q[slot]   <= read_id_q;
           skid_resp_q[slot] <= read_resp_q;
-          skid_len_q[slot] <= read_len_q;
+          skid_len_q[slot]  <= read_len_q;
           skid_part_q[slot] <= read_part_q;
-          skid_counted_q[slot] <= read_counted_q;
           skid_last_q[slot] <= read_len_q == '0;
           skid_data_q[slot] <= push_data;
         end
@@ -426,7 +414,6 @@ module qdc_return_buffer
   logic                release_valid_q;
   logic [RQ_IDX_W-1:0] release_idx_q;
   logic [  PART_W-1:0] release_part_q;
-  logic                release_counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -438,15 +425,13 @@ module qdc_return_buffer
 
   always_ff @(posedge clk_i) begin
     if (skid_pop) begin
-      release_idx_q <= skid_idx_q[0];
+      release_idx_q  <= skid_idx_q[0];
       release_part_q <= skid_part_q[0];
-      release_counted_q <= skid_counted_q[0];
     end
   end
 
   assign rb_fe_release_valid_o = release_valid_q;
-  assign rb_fe_release_idx_o = release_idx_q;
-  assign rb_fe_release_part_o = release_part_q;
-  assign rb_fe_release_counted_o = release_counted_q;
+  assign rb_fe_release_idx_o   = release_idx_q;
+  assign rb_fe_release_part_o  = release_part_q;
 
 endmodule

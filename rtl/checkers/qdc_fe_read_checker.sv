@@ -16,6 +16,8 @@ module qdc_fe_read_checker
     input logic                  hold_valid_q,
     input logic [  AXI_ID_W-1:0] head_id,
     input logic [    PART_W-1:0] head_part,
+    input logic                  head_error,
+    input logic [  NUM_PART-1:0] part_ready,
     input logic [   RQ_HOST-1:0] free_q,
     input logic [   RQ_HOST-1:0] alloc_onehot,
     input logic                  rb_fe_release_valid_i,
@@ -49,6 +51,12 @@ module qdc_fe_read_checker
   a_port_bits_need_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     rd_part_ready_o != '0 |-> s_axi_arready);
+
+  // A read that needs the DRAM is taken only while its partition is neither capped nor
+  // ACT-limited, or from its reserve.
+  a_dram_read_with_credit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (ar_take && !head_error) |-> part_ready[head_part]);
 
   a_ready_needs_enable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -55,6 +55,8 @@ bind qdc_fe_read qdc_fe_read_checker u_qdc_fe_read_checker (
     .hold_valid_q         (hold_valid_q),
     .head_id              (head.id),
     .head_part            (head.part),
+    .head_error           (head.error),
+    .part_ready           (part_ready),
     .free_q               (free_q),
     .alloc_onehot         (alloc_onehot),
     .rb_fe_release_valid_i(rb_fe_release_valid_i),
@@ -108,6 +110,7 @@ bind qdc_part_credit qdc_part_credit_checker #(
     .port_open_next_i(port_open_next_i),
     .port_any_next_i (port_any_next_i),
     .part_ready_o    (part_ready_o),
+    .part_open_o     (part_open_o),
     .port_ready_o    (port_ready_o),
     .occupancy_q     (occupancy_q)
 );

@@ -15,6 +15,7 @@ module qdc_part_credit_checker
     input logic                              port_open_next_i,
     input logic                              port_any_next_i,
     input logic [NUM_PART-1:0]               part_ready_o,
+    input logic [NUM_PART-1:0]               part_open_o,
     input logic [NUM_PART-1:0]               port_ready_o,
     input logic [NUM_PART-1:0][QCOUNT_W-1:0] occupancy_q
 );
@@ -77,8 +78,12 @@ module qdc_part_credit_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !port_open_next_i |=> port_ready_o == '0);
 
   // An allocation is only made against a set credit bit, so one request a cycle is covered.
+  // A request that needs no DRAM may use the bit that leaves cap and ACT limit aside.
   a_alloc_with_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) alloc_valid_i |-> part_ready_o[alloc_part_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) alloc_valid_i |-> part_open_o[alloc_part_i]);
+
+  a_ready_within_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (part_ready_o & ~part_open_o) == '0);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
