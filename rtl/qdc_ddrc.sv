@@ -252,6 +252,7 @@ module qdc_ddrc
     .clk_i                     (clk),
     .rst_ni                    (rst_core_n),
     .part_capped_i             (part_order.capped),
+    .part_act_limited_i        (part_order.act_limited),
     .fe_wq_install_i           (fe_wq_install),
     .wq_fe_install_ready_o     (wq_fe_install_ready),
     .fe_rq_install_i           (fe_rq_install),

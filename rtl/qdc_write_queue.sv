@@ -5,6 +5,7 @@ module qdc_write_queue
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  logic             [NUM_PART-1:0] part_capped_i,
+    input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  qdc_wr_install_t                 fe_wq_install_i,
     output logic                            wq_fe_install_ready_o,
     // Only the index and address of a read install are needed for its lookup
@@ -153,6 +154,10 @@ module qdc_write_queue
   logic [WQ_DEPTH-1:0] fatal_discard;
 
   // FILL REQUEST
+  logic [NUM_PART-1:0] part_held;  // capped or ACT-limited
+  logic [WQ_DEPTH-1:0] entry_held;
+  logic fill_withdraw;
+  logic [WQ_DEPTH-1:0] fill_withdraw_onehot;
   logic [WQ_DEPTH-1:0] fill_need;
   logic [WQ_DEPTH-1:0] fill_oldest;
   logic fill_take;
@@ -195,12 +200,16 @@ module qdc_write_queue
   assign wr_issue = tc_issue_i[LANE_COL].valid && (tc_issue_i[LANE_COL].cmd == CMD_WR);
 
   always_comb begin
-    lock_onehot        = '0;
-    wr_issue_onehot    = '0;
-    rd_issue_onehot    = '0;
-    buf_read_onehot    = '0;
-    fill_return_onehot = '0;
-    fill_abort_onehot  = '0;
+    lock_onehot          = '0;
+    wr_issue_onehot      = '0;
+    rd_issue_onehot      = '0;
+    buf_read_onehot      = '0;
+    fill_return_onehot   = '0;
+    fill_abort_onehot    = '0;
+    fill_withdraw_onehot = '0;
+    if (fill_withdraw) begin
+      fill_withdraw_onehot[fill_req_q.wq_idx] = 1'b1;
+    end
     if (sched_col_pick_i.valid && sched_col_pick_i.write && !phy_fatal_i) begin
       lock_onehot[sched_col_pick_i.idx] = 1'b1;
     end
@@ -293,9 +302,22 @@ module qdc_write_queue
       & {WQ_DEPTH{phy_fatal_i}};
 
   // FILL REQUEST PICK
-  assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q
+  // A fill takes one of the four internal read indexes, so an entry of a capped or ACT-limited
+  // partition asks for none, and a request the read queue has not taken yet is withdrawn once
+  // its partition becomes so. A fill the read queue holds is not withdrawn, because a pick of
+  // it may already be on its way to issue.
+  assign part_held = part_capped_i | part_act_limited_i;
+
+  always_comb begin
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      entry_held[e] = part_held[part_q[e]];
+    end
+  end
+
+  assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q & ~entry_held
       & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
+  assign fill_withdraw = fill_req_q.valid && !fill_take && part_held[fill_req_q.part];
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
   assign fill_load_idx = encode(fill_oldest);
@@ -346,7 +368,8 @@ module qdc_write_queue
     locked_d = (locked_q | (lock_onehot & valid_q)) & ~alloc_onehot;
     wr_sent_d = (wr_sent_q | wr_issue_onehot) & ~alloc_onehot;
     buf_read_d = (buf_read_q | buf_read_onehot) & ~alloc_onehot;
-    fill_busy_d = (fill_busy_q | fill_load_onehot) & ~fill_return_onehot & ~fill_abort_onehot;
+    fill_busy_d = (fill_busy_q | fill_load_onehot) & ~fill_return_onehot & ~fill_abort_onehot
+        & ~fill_withdraw_onehot;
     fill_done_d  = (fill_done_q | ((fill_return_onehot | fill_abort_onehot) & ~full_q)
         | fatal_fill_stop) & ~alloc_onehot;
     poison_d = (poison_q | poison_set) & ~poison_clear & ~alloc_onehot;
@@ -455,7 +478,7 @@ module qdc_write_queue
           part: part_q[fill_load_idx],
           addr: addr_q[fill_load_idx]
       };
-    end else if (fill_take) begin
+    end else if (fill_take || fill_withdraw) begin
       fill_req_q.valid <= 1'b0;
     end
   end

@@ -59,6 +59,8 @@ bind qdc_write_queue qdc_write_queue_checker u_qdc_write_queue_checker (
     .entry_pinned         (entry_pinned),
     .fill_req_valid       (fill_req_q.valid),
     .fill_take            (fill_take),
+    .fill_withdraw        (fill_withdraw),
+    .entry_held           (entry_held),
     .buf_stage_valid      (buf_stage_valid),
     .buf_stage_idx        (buf_stage_idx),
     .fwd_rd_en            (fwd_rd_en)

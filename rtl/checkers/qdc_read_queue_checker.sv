@@ -148,11 +148,12 @@ module qdc_read_queue_checker
   end
 
   // FILL HANDSHAKE
+  // A request not taken may be withdrawn, which is harmless while it is outside the queue.
   a_fill_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (wq_rq_fill_req_i.valid && !rq_wq_fill_ready_o) |=> $stable(
       wq_rq_fill_req_i
-  ));
+  ) || !wq_rq_fill_req_i.valid);
 
   /* verilator lint_on SYNCASYNCNET */
 

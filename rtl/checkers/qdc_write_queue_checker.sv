@@ -46,6 +46,8 @@ module qdc_write_queue_checker
     input logic            [WQ_DEPTH-1:0] entry_pinned,
     input logic                           fill_req_valid,
     input logic                           fill_take,
+    input logic                           fill_withdraw,
+    input logic            [WQ_DEPTH-1:0] entry_held,
     input logic                           buf_stage_valid,
     input logic            [WQ_IDX_W-1:0] buf_stage_idx,
     input logic                           fwd_rd_en
@@ -146,7 +148,16 @@ module qdc_write_queue_checker
 
   a_fill_request_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (fill_req_valid && !fill_take) |=> fill_req_valid);
+    (fill_req_valid && !fill_take && !fill_withdraw) |=> fill_req_valid);
+
+  // A capped or ACT-limited partition takes no internal read index for a fill.
+  a_no_fill_while_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (fill_load_onehot & entry_held) == '0);
+
+  a_withdraw_untaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fill_withdraw |-> fill_req_valid && !fill_take);
 
   // FATAL PHY ERROR
   a_fatal_no_lock :

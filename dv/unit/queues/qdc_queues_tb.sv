@@ -6,6 +6,7 @@ module qdc_queues_tb
     input  logic                                        rst_ni,
     input  logic                                        phy_fatal_i,
     input  logic [                        NUM_PART-1:0] part_capped_i,
+    input  logic [                        NUM_PART-1:0] part_act_limited_i,
     // front end
     input  logic [         $bits(qdc_rd_install_t)-1:0] fe_rq_install_i,
     input  logic [         $bits(qdc_wr_install_t)-1:0] fe_wq_install_i,
@@ -107,6 +108,7 @@ module qdc_queues_tb
       .clk_i                     (clk_i),
       .rst_ni                    (rst_ni),
       .part_capped_i             (part_capped_i),
+      .part_act_limited_i        (part_act_limited_i),
       .fe_wq_install_i           (fe_wq_install_i),
       .wq_fe_install_ready_o     (wq_fe_install_ready_o),
       .fe_rq_install_i           (fe_rq_install_i),
