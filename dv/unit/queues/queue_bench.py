@@ -62,6 +62,10 @@ class Bench:
         self.fatal_completions = set()  # reads looked up after the error that the read queue completes
         self.fatal_done_at = {}  # read index -> cycle its completion was seen after the error
         self.fill_req_before_fatal = None
+        # capped or ACT-limited partitions, whose fills and WRs the scheduler leaves alone
+        self.held_parts = set()
+        self.held_since = {}
+        self.held_by_act_limit = False
         self.stats = {"WR": 0, "RD": 0, "fill": 0, "forward": 0, "late hit": 0}
         self.log = []
 
@@ -73,6 +77,7 @@ class Bench:
         dut.rst_ni.value = 0
         dut.phy_fatal_i.value = 0
         dut.part_capped_i.value = 0
+        dut.part_act_limited_i.value = 0
         dut.fe_rq_install_i.value = 0
         dut.fe_wq_install_i.value = 0
         dut.sched_col_pick_i.value = 0
@@ -115,6 +120,19 @@ class Bench:
         self.pick_now = ("fill", entry)
         self.drop_next = drop
 
+    def hold_partitions(self, parts: set, act_limited: bool = False):
+        """Partitions capped, or ACT-limited, from the next cycle on, until the next call."""
+        for part in parts - self.held_parts:
+            self.held_since[part] = self.cycle
+        self.held_parts = set(parts)
+        self.held_by_act_limit = act_limited
+
+    def held(self, entry) -> bool:
+        return entry.part in self.held_parts
+
+    def rq_offered(self, idx: int) -> bool:
+        return bool(val(self.dut.rq_sched_valid_o) >> idx & 1)
+
     def raise_fatal(self):
         """The PHY reports a fatal error from the current cycle on."""
         self.fatal = True
@@ -132,6 +150,9 @@ class Bench:
         if self.fatal and self.fatal_cycle is None:
             self.fatal_cycle = cycle
         dut.phy_fatal_i.value = int(self.fatal)
+        held_mask = sum(1 << part for part in self.held_parts)
+        dut.part_capped_i.value = 0 if self.held_by_act_limit else held_mask
+        dut.part_act_limited_i.value = held_mask if self.held_by_act_limit else 0
 
         # issue events of last cycle's pick
         issue = 0
@@ -328,6 +349,9 @@ class Bench:
             self._bind(request["wq_idx"], request["addr"])
             if val(dut.rq_wq_fill_ready_o):
                 entry = self.by_idx[request["wq_idx"]]
+                since = self.held_since.get(entry.part)
+                assert not self.held(entry) or since >= cycle - 2, \
+                    f"cycle {cycle}: fill of entry {entry.idx} took an index while partition {entry.part} is capped"
                 model.fill_sent(entry)
 
         self._check_exports()
@@ -464,7 +488,8 @@ class Bench:
             return
         for entry in self.model.entries:
             rq_idx = self.fill_rq_idx.get(id(entry))
-            if entry.fill == "out" and rq_idx is not None and not self._picked_recently("fill", entry) \
+            if entry.fill == "out" and rq_idx is not None and not self.held(entry) \
+                    and not self._picked_recently("fill", entry) \
                     and not any(item[1] is entry for item in self.dec_queue) \
                     and not (self.fill_merge_next and self.fill_merge_next[0] is entry) \
                     and id(entry) not in getattr(self, "fill_data_at_rd", {}):
@@ -543,6 +568,6 @@ class Bench:
         wq_valid = val(self.dut.wq_sched_valid_o)
         for entry in self.model.entries:
             if entry.idx is not None and wq_valid >> entry.idx & 1 and entry.state in ("merge", "lock") \
-                    and not self._picked_recently("write", entry):
+                    and not self.held(entry) and not self._picked_recently("write", entry):
                 self.pick_write(entry)
                 return

@@ -4,13 +4,14 @@ import cocotb
 from cocotb.clock import Clock
 
 import queue_bus as bus
-from queue_bench import Bench
+from queue_bench import Bench, val
 from queue_model import FULL_MASK
 
 LINE_A = bus.addr(bg=1, ba=2, row=5, col=3)
 LINE_B = bus.addr(rank=1, bg=6, ba=1, row=300, col=77)
 LOW_HALF = (1 << 32) - 1  # byte strobes of bytes 0..31
 HIGH_HALF = FULL_MASK ^ LOW_HALF
+LOW_HALF_BITS = (1 << 256) - 1  # data bits of bytes 0..31
 PROGRESS_WAIT = 4  # cycles for a lookup or RD event to reach the exports
 
 
@@ -400,6 +401,91 @@ async def test_fatal_error_with_full_write_queue(dut):
     await tb.drain_fatal()
     assert tb.stats["WR"] == 1 and tb.stats["fill"] == 1
     assert all(tb.model.reads[idx].done_at >= tb.fatal_cycle for idx in (0, 1))
+
+
+@cocotb.test()
+async def test_fatal_error_reads_of_one_bank(dut):
+    """Reads queued on one bank, one waiting on a write entry, and reads after the error all complete."""
+    tb = await bench(dut)
+    tb.auto_fill = False
+    rows = [bus.addr(bg=3, ba=1, row=40 + n, col=n) for n in range(40)]
+    tb.write(rows[3], LOW_HALF, pattern(3), part=1)
+    await tb.step()
+    await until(tb, lambda: fill_out(tb, rows[3]))
+    for n in range(12):
+        tb.read(n, rows[n], part=n % 3)
+        await tb.step()
+    assert tb.model.reads[3].entry is not None, "read of the partial line did not wait on its entry"
+    await until(tb, lambda: tb.rq_offered(0) and tb.rq_offered(1))
+    tb.pick_read(0)
+    await tb.step()
+    tb.pick_read(1)
+    await tb.step()
+    tb.raise_fatal()
+    await tb.step()
+
+    # more reads of the same bank, the partial line and other banks, one per cycle
+    for n in range(12, bus.RQ_HOST):
+        line = rows[n % 40] if n % 4 else distinct_line(n)
+        tb.read(n, line, part=n % 5)
+        await tb.step()
+    await tb.drain_fatal(limit=bus.RQ_HOST + 40)
+    assert all(tb.model.reads[n].done_at >= tb.fatal_cycle for n in range(2, 12))
+
+
+# CAPPED PARTITIONS
+@cocotb.test()
+async def test_capped_partition_takes_no_fill_index(dut):
+    """Partial writes of a capped partition take no fill index, so another partition's fill and read complete."""
+    tb = await bench(dut)
+    tb.hold_partitions({1})
+    capped = [distinct_line(10 + n) for n in range(6)]
+    for n, line in enumerate(capped):
+        tb.write(line, LOW_HALF, pattern(0x10 + n), part=1)
+        await tb.step()
+    await tb.step(PROGRESS_WAIT)
+    assert all(tb.entry_of(line).fill == "idle" for line in capped), "capped partition sent a fill"
+    tb.model.dram[LINE_B] = pattern(0xB0)
+    tb.write(LINE_B, HIGH_HALF, pattern(7), part=2)
+    await tb.step()
+    tb.read(0, LINE_B, part=2)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded, limit=40)
+    tb.hold_partitions(set())
+    await tb.drain()
+    assert tb.model.dram[LINE_B] == (pattern(0xB0) & LOW_HALF_BITS) | (pattern(7) & ~LOW_HALF_BITS)
+
+
+@cocotb.test()
+async def test_capped_fill_request_withdrawn(dut):
+    """A fill request not yet taken is withdrawn when its partition becomes ACT-limited.
+
+    Four fills of partition 3 hold the internal read indexes and a fifth waits for one. One of
+    the four is issued in the cycle before the limit, and its index must go to partition 2's fill.
+    """
+    tb = await bench(dut)
+    tb.auto_fill = False
+    lines = [distinct_line(20 + n) for n in range(5)]
+    for n, line in enumerate(lines):
+        tb.write(line, LOW_HALF, pattern(0x20 + n), part=3)
+        await tb.step()
+    await until(tb, lambda: all(fill_out(tb, line) for line in lines[:4]))
+    await until(tb, lambda: bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))["valid"] == 1)
+    first = tb.entry_of(lines[0])
+    await until(tb, lambda: id(first) in tb.fill_rq_idx)
+    tb.pick_fill(first)
+    await tb.step()
+    tb.hold_partitions({3}, act_limited=True)
+    await tb.step()
+    tb.write(LINE_B, HIGH_HALF, pattern(7), part=2)
+    await tb.step()
+    tb.read(0, LINE_B, part=2)
+    await tb.step()
+    tb.auto_fill = True
+    await until(tb, lambda: 0 in tb.model.forwarded, limit=60)
+    assert tb.entry_of(lines[4]).fill == "idle", "withdrawn fill came back while its partition is limited"
+    tb.hold_partitions(set())
+    await tb.drain()
 
 
 # RANDOM TRAFFIC
