@@ -42,6 +42,17 @@ Read path
 - The read's RD goes out, its burst returns through the decoder (``dec_out``) into the return-buffer RAM, and the R
   arbiter sends it once its same-ID predecessor has been taken.
 
+An error read takes its index in cycle 0 like any read and is counted in its partition's occupancy until its R
+handshake. It is admitted by the credit bit that leaves cap and ACT limit aside (``part_open`` of
+``qdc_part_credit``), because it needs no DRAM time. It enters the return buffer already complete and never reaches
+the read queue.
+
+After a fatal PHY error the read queue completes every host read without an RD through ``rq_rb_cpl``, one per cycle,
+oldest first, and aborts every fill without an RD. An RD that shows on ``tc_issue`` in the first cycle of the error
+left S2 before it, and the PHY interface answers it from its expected-burst FIFO with the error set. Reads that match
+a write entry are forwarded with the error once the entry has given up its fill. Reads accepted later take the same
+paths, and the return buffer keeps per-ID order for all of them. Cap and ACT limit no longer clear a read credit bit.
+
 Write path
 ----------
 
@@ -50,7 +61,11 @@ Write path
   merge cycle. The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
   behind every older B at this handshake.
 - A partial entry requests its fill read from the read queue at once, through one of the four internal read-queue
-  indexes 60 to 63. Fills are ordinary reads to the scheduler and issue in either direction.
+  indexes 60 to 63. Fills are ordinary reads to the scheduler and issue in either direction. An entry of a capped or
+  ACT-limited partition requests no fill, so such a partition cannot hold the four indexes until its window ends. A
+  request that the read queue has not taken yet is withdrawn when its partition becomes capped or ACT-limited. A
+  fill already in the read queue keeps its index, because a column pick of it may be on its way to ``tc_issue``, and
+  freeing the index under that pick would let the RD issue for a reused index.
 - The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
   under the inverse of the byte mask as it stands then, taking the write data buffer's write port. Host installs
   stall for that cycle, and because the stall is known a cycle ahead, install ready comes from a flop.

@@ -194,8 +194,9 @@ Reads
 An AR is accepted in every cycle in which ARREADY is high. ARREADY is high while the core is enabled and no read is
 held at the head of the channel. A read takes a return-buffer entry, and a read entry of its partition, when its
 partition's bit of ``rd_part_ready`` allows it, and is otherwise held as described under the partition ready
-outputs. An error read needs a return-buffer entry but no reserve. A read returns one R beat with RLAST set. Reads
-with the same ID return in AR order. Reads with different IDs may return in any order.
+outputs. An error read takes a return-buffer entry like any other read, but it needs no DRAM time, so a capped or
+ACT-limited partition may still place one (see Partition reserves). A read returns one R beat with RLAST set.
+Reads with the same ID return in AR order. Reads with different IDs may return in any order.
 
 Writes
 ~~~~~~
@@ -242,7 +243,10 @@ uncorrectable read-modify-write fill            the line is written poisoned, an
                                                 INT_STATUS.POISONED_FILL is set.
 fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
                                                 reset. No further command is issued. Every R beat from then
-                                                on carries SLVERR, and reads in flight complete. Writes
+                                                on carries SLVERR. Reads in flight complete, and so does
+                                                every read without an issued RD, every read waiting on a
+                                                write entry and every read accepted later, in AR order
+                                                per ID. Writes
                                                 not yet written to the DRAM are lost, and their queue
                                                 entries are freed without a WR, so the ready bits keep
                                                 working. A write accepted after the error, or waiting at
@@ -324,12 +328,21 @@ leaves when its entry is freed without a WR. The shared pool is the entry count 
 the sum over every partition of max(occ(p), RESERVE(p)). It is a signed count, and a commit that raises a reserve
 under full occupancy can drive it negative. Bit p of the ready vector is set when an entry is free and either
 occ(p) < RESERVE(p), or the pool is positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited
-partition therefore lives on its reserve alone. Error requests need an entry but no reserve.
+partition therefore lives on its reserve alone.
+
+An error read (SLVERR or DECERR) counts in occ(p) like any other read, from the cycle it takes its entry to its R
+handshake. Because it needs no DRAM time, it is taken when occ(p) < RESERVE(p) or the pool is positive, whether or
+not partition p is capped or ACT-limited. Error reads of one partition therefore cannot take the entries that other
+partitions' reserves hold, even while they wait behind a stuck read of their ID. An error write takes no write entry
+and needs only a B response slot.
 
 The bits are registered. Bit p in cycle n + 1 counts the request taken in cycle n, so a bit stays set only while
 one more request still fits. An entry freed in cycle n may not show in the bits before cycle n + 2. After a fatal
 PHY error, writes take no entries, and every bit of ``wr_part_ready`` is set while a B response slot is free and
-the write channel is ready.
+the write channel is ready. Reads still take entries and count in occ(p) until their R handshake, but none needs the
+DRAM, so bit p of ``rd_part_ready`` is set when an entry is free and either occ(p) < RESERVE(p) or the pool is
+positive, whatever the cap and ACT limit of partition p. Every read completes within a bounded time after the
+error, so the bits keep working.
 
 Timing rules
 ------------
