@@ -43,6 +43,8 @@ TESTS = {
         "test_aw_before_w",
         "test_w_before_aw",
         "test_writes_after_phy_fatal",
+        "test_reads_after_phy_fatal",
+        "test_error_reads_within_reserves",
     ],
 }
 

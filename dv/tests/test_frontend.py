@@ -373,3 +373,72 @@ async def test_writes_after_phy_fatal(dut):
     after = [env.read(line_addr(line), rid=3, resp={RESP_SLVERR}) for line in lines[270:280]]
     await env.wait(after, limit=3000)
     await env.drain()
+
+
+@cocotb.test()
+async def test_reads_after_phy_fatal(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 250)
+    either = {RESP_OKAY, RESP_SLVERR}
+    rows = rng.sample(range(1 << env.config.row_bits), 40)
+    bank = [env.config.encode(0, 2, 1, row, rng.randrange(128)) for row in rows]
+    other = [rng.randrange(env.config.capacity) for _ in range(40)]
+
+    # Row misses of IDs 1 and 2 queue on one bank, with a partial write waiting for its fill
+    partial = env.write(line_addr(bank[0]), rng.randbytes(64), strb=0xFFFF, wid=4, resp=either)
+    before = [env.read(line_addr(line), rid=1 + n % 2, resp=either) for n, line in enumerate(bank[:24])]
+    before.append(env.read(line_addr(bank[0]), rid=1, resp=either))
+    await wait_until(env, lambda: all(read.record for read in before), 400, "reads of one bank accepted")
+
+    # The next burst goes missing, which is the fatal error
+    env.device.drop_read(0)
+    await wait_until(env, lambda: env.device.fault_cycles, 2000, "an RD whose burst is dropped")
+    await wait_until(env, lambda: env.cycle > env.device.fault_cycles[0] + 2, 40, "the dropped burst falling due")
+
+    # More reads than the return buffer holds, on the same IDs, a new ID and the partial line
+    after = []
+    for n in range(3 * RD_HOST_ENTRIES // 2):
+        line = (bank[0], bank[n % 40], other[n % 40])[n % 3]
+        after.append(env.read(line_addr(line), rid=1 + n % 3, part=n % 4, resp={RESP_SLVERR}))
+    await env.wait([partial] + before + after, limit=3000)
+    assert await env.reg_read(REG_STATUS) & STATUS_PHY_FATAL
+    assert any(read.responses == [RESP_SLVERR] for read in before), "no queued read was cut short"
+    for read in after:
+        assert read.responses == [RESP_SLVERR], f"read of {read.addr:#x} after the fatal error: {read.responses}"
+    await env.drain()
+
+
+# ERROR READS AND RESERVES
+
+
+@cocotb.test()
+async def test_error_reads_within_reserves(dut):
+    # Partition 2 keeps a reserve of 8 while partition 1 sends only error reads
+    config = Config(reserves=(0, 0, 8) + (0,) * 13)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 260)
+    lines = rng.sample(range(env.config.capacity), RD_HOST_ENTRIES + 8)
+
+    # R held, so no index comes back. Error reads count against the pool of 52 entries. They are
+    # sent one at a time while rd_part_ready[1] is set, so none is held at the head of the channel.
+    env.set_backpressure(r_ready_percent=0)
+    errors = []
+    for line in lines[:RD_HOST_ENTRIES]:
+        await wait_until(env, lambda: all(read.record for read in errors), 50, "error read accepted")
+        await env.cycles(3)
+        if not (ports(dut).rd_part_ready >> 1) & 1:
+            break
+        errors.append(env.read(line_addr(line) + 8, rid=7, part=1))
+    await wait_until(env, lambda: all(read.record for read in errors), 50, "error read accepted")
+    assert len(errors) == RD_HOST_ENTRIES - 8, f"{len(errors)} error reads of partition 1 taken against a pool of 52"
+
+    # Partition 2's reserve is still free
+    assert (ports(dut).rd_part_ready >> 2) & 1, "rd_part_ready[2] clear with its reserve unused"
+    reserved = [env.read(line_addr(line), rid=8, part=2) for line in lines[RD_HOST_ENTRIES:]]
+    await wait_until(env, lambda: all(read.record for read in reserved), 100, "reads of partition 2 accepted")
+
+    env.set_backpressure()
+    await env.wait(errors + reserved, limit=3000)
+    assert all(read.responses == [RESP_SLVERR] for read in errors)
+    assert all(read.responses == [RESP_OKAY] for read in reserved)
+    await env.drain()
