@@ -424,8 +424,8 @@ window in 16 to 1,048,575, and a write outside these ranges gives PSLVERR with n
 A partition is backlogged while at least one of its requests waits for a DRAM command. The partitions are served in
 this order:
 
-#. Urgent partitions. Partition p is urgent while it is backlogged and 100 x usage < FLOOR_PCT(p) x 8 x c, where c is
-   the number of cycles elapsed in the window.
+#. Urgent partitions. Partition p is urgent while it is backlogged, neither capped nor activation-limited, and
+   100 x usage < FLOOR_PCT(p) x 8 x c, where c is the number of cycles elapsed in the window.
 #. Every other partition that is not capped.
 
 Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time
@@ -499,7 +499,9 @@ point. Clearing CTRL.ENABLE under traffic is not supported.
 Resets
 ------
 
-A core reset alone (``rst_ni``) clears every queue, the return buffer, all registers and every sticky status.
+A core reset alone (``rst_ni``) clears every queue, the return buffer, all registers and every sticky status. A read
+burst that arrives after the reset ends and before the first RD issued after it is dropped without an error, because
+it belongs to a read that the reset discarded.
 While it is asserted and until CTRL.ENABLE is set again, no AXI channel is ready and ``rd_part_ready`` and
 ``wr_part_ready`` are zero. Transactions in flight are lost, so the AXI master must be reset with the core. APB
 accesses during a core reset complete with PSLVERR.
