@@ -58,6 +58,7 @@ TESTS = {
         "test_w_before_aw",
         "test_writes_after_phy_fatal",
         "test_reads_after_phy_fatal",
+        "test_capped_read_credit_after_phy_fatal",
         "test_error_reads_within_reserves",
     ],
 }

@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 from cocotbext.axi.axi_channels import AxiAWTransaction, AxiWTransaction
 
-from qdc_tb.env import REG_STATUS, STATUS_PHY_FATAL, Config, TopEnv, value_of
+from qdc_tb.env import REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_PHY_FATAL, Config, TopEnv, value_of
 from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
@@ -405,6 +405,41 @@ async def test_reads_after_phy_fatal(dut):
     assert any(read.responses == [RESP_SLVERR] for read in before), "no queued read was cut short"
     for read in after:
         assert read.responses == [RESP_SLVERR], f"read of {read.addr:#x} after the fatal error: {read.responses}"
+    await env.drain()
+
+
+@cocotb.test()
+async def test_capped_read_credit_after_phy_fatal(dut):
+    # Partition 1 has a ceiling of 1 % and no reserve, partition 0 a reserve of 4
+    env = FrontendEnv(dut, Config(reserves=(4,) + (0,) * 15), SEED)
+    await env.start()
+    await env.reg_write(REG_PART_CFG0 + 4, 1 | 1 << 11 | 255 << 24)
+    await env.reg_write(REG_PART_COMMIT, 1)
+    await env.bring_up()
+    rng = random.Random(SEED + 270)
+    either = {RESP_OKAY, RESP_SLVERR}
+    lines = rng.sample(range(env.config.capacity), 400)
+
+    # Partition 1 reads until its cap holds the rest of its reads back
+    capped = [env.read(line_addr(line), rid=1, part=1, resp=either) for line in lines[:300]]
+    quiet = 0
+    for _ in range(6000):
+        await env.cycles(1)
+        quiet = quiet + 1 if env.pending_ar and not (ports(dut).rd_part_ready >> 1) & 1 else 0
+        if quiet == 200:
+            break
+    assert quiet == 200, "partition 1 was never held back by its ceiling"
+    assert not capped[-1].record, "every read of partition 1 accepted before its cap"
+
+    # A burst of partition 0 goes missing. From the error on, the cap no longer holds partition 1 back.
+    env.device.drop_read(0)
+    env.read(line_addr(lines[300]), rid=2, part=0, resp=either)
+    await wait_until(env, lambda: env.device.fault_cycles, 400, "an RD whose burst is dropped")
+    fatal_at = env.device.fault_cycles[0]
+    await wait_until(env, lambda: (ports(dut).rd_part_ready >> 1) & 1, 200, "rd_part_ready[1] after the error")
+    cocotb.log.info("rd_part_ready[1] set %d cycles after the error", env.cycle - fatal_at)
+    await env.wait(capped, limit=2000)
+    assert all(read.responses == [RESP_SLVERR] for read in capped if read.record.cycle > fatal_at + 2)
     await env.drain()
 
 
