@@ -418,26 +418,34 @@ async def test_capped_read_credit_after_phy_fatal(dut):
     await env.bring_up()
     rng = random.Random(SEED + 270)
     either = {RESP_OKAY, RESP_SLVERR}
-    lines = rng.sample(range(env.config.capacity), 400)
+    rows = rng.sample(range(1 << env.config.row_bits), 300)
+    lines = [env.config.encode(0, rng.randrange(8), rng.randrange(4), row, rng.randrange(128)) for row in rows]
 
-    # Partition 1 reads until its cap holds the rest of its reads back
-    capped = [env.read(line_addr(line), rid=1, part=1, resp=either) for line in lines[:300]]
+    # Partition 1 reads rank 0, one read at a time while its bit is set, until its cap holds it back.
+    # A read presented against a clear bit would be held at the head of the channel.
+    capped = []
     quiet = 0
-    for _ in range(6000):
+    for _ in range(8000):
         await env.cycles(1)
-        quiet = quiet + 1 if env.pending_ar and not (ports(dut).rd_part_ready >> 1) & 1 else 0
-        if quiet == 200:
-            break
+        if not (ports(dut).rd_part_ready >> 1) & 1:
+            quiet += 1
+            if quiet == 200:
+                break
+            continue
+        quiet = 0
+        if all(read.record for read in capped) and len(capped) < len(lines):
+            capped.append(env.read(line_addr(lines[len(capped)]), rid=1, part=1, resp=either))
+            await env.cycles(3)
     assert quiet == 200, "partition 1 was never held back by its ceiling"
-    assert not capped[-1].record, "every read of partition 1 accepted before its cap"
 
     # A burst of partition 0 goes missing. From the error on, the cap no longer holds partition 1 back.
     env.device.drop_read(0)
-    env.read(line_addr(lines[300]), rid=2, part=0, resp=either)
+    env.read(line_addr(env.config.encode(1, 3, 2, 77, 5)), rid=2, part=0, resp=either)
     await wait_until(env, lambda: env.device.fault_cycles, 400, "an RD whose burst is dropped")
     fatal_at = env.device.fault_cycles[0]
     await wait_until(env, lambda: (ports(dut).rd_part_ready >> 1) & 1, 200, "rd_part_ready[1] after the error")
     cocotb.log.info("rd_part_ready[1] set %d cycles after the error", env.cycle - fatal_at)
+    capped += [env.read(line_addr(line), rid=1, part=1, resp=either) for line in lines[len(capped):][:80]]
     await env.wait(capped, limit=2000)
     assert all(read.responses == [RESP_SLVERR] for read in capped if read.record.cycle > fatal_at + 2)
     await env.drain()
