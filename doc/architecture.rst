@@ -138,7 +138,29 @@ between -PULLIN_MAX and POSTPONE_MAX + 1. One refresh is owed at the start.
 
 The refresh unit finds idle ranks and sets from a registered per-bank vector of queued requests, built from the
 queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank, which the scheduler ANDs into its
-column and ACT candidates. A blocked bank may still take a scheduler PRE.
+column and ACT candidates. A blocked bank may still take a scheduler PRE. The top level ORs the tracker's pending
+bits into that vector with no register between, so an RFM-pending bank loses its candidates in the cycle its bit
+rises.
+
+Every unit counts from the same tREFI boundaries, as the device's bounds do. Under load a unit whose count has
+reached POSTPONE_MAX is refreshed at its own slot, (4 x rank + ba) x tREFI / 8 after the boundary, before the next
+boundary makes it urgent. In same-bank mode the eight sets therefore take turns over the interval and are blocked
+one at a time instead of all together at the boundary (TR-6), and in all-bank mode the ranks are half an interval
+apart. A unit that has not been served by the next boundary turns urgent and is blocked at once, with a whole
+interval left before its bound.
+
+The unit runs one refresh or RFM job at a time, chosen in the order urgent refresh, RFM, refresh at the budget and
+idle refresh, and within a class in turn after the unit last served. A job blocks its banks from the cycle after it starts and asks for its
+precharge three cycles later, when picks made before the block have passed S2. We added three rules that keep the
+maintenance lane moving:
+
+- The timing checker issues an all-bank or bank-set command only after a cycle in which its rank took no command.
+  If a waiting bank-set command sees its rank busy for eight cycles in a row, the job blocks the whole rank until
+  its command issues.
+- A refresh that is not urgent does not start within tRFC (tRFCsb in same-bank mode) of the last refresh or RFM
+  over the same banks, so it never holds the lane while those banks are still busy.
+- After an RFM issues, pending bits are ignored for four cycles, which covers the tracker's clear and the unit's
+  own two registers on the pending bits.
 
 The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
 32 x 480 RAM per rank behind ``qdc_ram_1r1w`` (``qdc_rh_table``, one per rank). A rank issues at most one ACT per

@@ -61,6 +61,17 @@ TESTS = {
         "test_capped_read_credit_after_phy_fatal",
         "test_error_reads_within_reserves",
     ],
+    "test_sched": [
+        "test_hit_streak_cap",
+        "test_hit_streak_cap_urgent",
+        "test_forced_write_mode",
+        "test_open_page_idle_timeout",
+        "test_auto_precharge",
+        "test_write_batches",
+        "test_min_write_batch",
+        "test_rh_threshold_two",
+        "test_short_core_reset",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
@@ -71,6 +82,16 @@ KNOWN_ISSUES = {
         "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.36, 0.32, 0.21, 0.10",
     "test_isolation_same_bank_refresh":
         "same-bank refresh is not built, so the 10% reader's p99 latency under load is over three times idle",
+    "test_hit_streak_cap_urgent":
+        "8 hits go to the reopened row per opening with HIT_CAP 6 while an older read of another row of the bank waits",
+    "test_auto_precharge":
+        "the last of two reads of one row goes without auto-precharge and the idle timeout closes the row",
+    "test_write_batches":
+        "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",
+    "test_min_write_batch":
+        "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
+    "test_rh_threshold_two":
+        "RH_CFG takes 1 and takes writes while enabled, and a_no_act_to_pending_bank fires at RH_THRESHOLD 2, tRCD 48",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

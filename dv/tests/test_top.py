@@ -30,9 +30,11 @@ from qdc_tb.tlm import RESP_DECERR, RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm
 SEED = int(os.environ.get("QDC_SEED", "1"))
 RESULTS = os.environ.get("QDC_RESULTS")
 
-# Refresh is owed once per tREFI from bring-up, so the throughput windows span at least two refreshes per rank.
+# Refresh is owed once per tREFI from bring-up. A saturated rank postpones it up to POSTPONE_MAX + 1 intervals, so
+# the throughput runs use a budget of one: every window then carries the refreshes owed in it, about two per rank.
 WARMUP_CYCLES = 600
 WINDOW_CYCLES = 3000
+THROUGHPUT_POSTPONE_MAX = 1
 
 
 async def start(dut, config=None, seed=SEED, enable=True):
@@ -514,9 +516,13 @@ async def measure(env, make_request):
     return bursts / WINDOW_CYCLES, refreshes
 
 
+def throughput_config():
+    return Config(timing=Timing(postpone_max=THROUGHPUT_POSTPONE_MAX))
+
+
 @cocotb.test()
 async def test_throughput_random_read(dut):
-    env = await start(dut)
+    env = await start(dut, throughput_config())
     rng = random.Random(SEED + 100)
     capacity = env.config.capacity
     figure, refreshes = await measure(
@@ -529,7 +535,7 @@ async def test_throughput_random_read(dut):
 
 @cocotb.test()
 async def test_throughput_sequential_read(dut):
-    env = await start(dut)
+    env = await start(dut, throughput_config())
     position = {"line": 0}
 
     def next_read():
@@ -543,7 +549,7 @@ async def test_throughput_sequential_read(dut):
 
 @cocotb.test()
 async def test_throughput_read_write(dut):
-    env = await start(dut)
+    env = await start(dut, throughput_config())
     rng = random.Random(SEED + 110)
     capacity = env.config.capacity
 
