@@ -57,6 +57,9 @@ TESTS = {
         "test_aw_before_w",
         "test_w_before_aw",
         "test_writes_after_phy_fatal",
+        "test_reads_after_phy_fatal",
+        "test_capped_read_credit_after_phy_fatal",
+        "test_error_reads_within_reserves",
     ],
     "test_sched": [
         "test_hit_streak_cap",
