@@ -3,8 +3,8 @@ Design review
 
 The plan was reviewed twice before its RTL was written, and once more after later changes to the architecture, by
 reviewers who had no part in it and saw only the requirements and the plan. Each row below is a failing case they
-showed, with its severity, the fix taken (or the reason for none), and the test or run that covers it. Rows whose
-unit is not built yet name the test planned for it.
+showed, with its severity, the fix taken (or the reason for none), and the test or run that covers it. A section
+of faults found by reading the landed RTL and testbench sits between the second and third reviews.
 
 First review
 ------------
@@ -12,40 +12,51 @@ First review
 ====== ======================================================= ======== ==================================================== ==========================================
 id     failing case                                            severity fix                                                  covered by
 ====== ======================================================= ======== ==================================================== ==========================================
-DR-1   Write drain never ends: partial writes whose fills      high     Watermarks count only writes that can progress.      top: ``test_random_mix`` and
-       cannot issue in write mode, a capped writer, a PRE               Fills are ordinary reads in either direction. Write  ``test_random_same_line_storm`` drain
-       refused for an earlier partition's read hit, a steady            mode ends at WM_LOW, after WM_HIGH - WM_LOW WRs,     partial writes under the cycle watchdog;
-       write stream starving floor reads.                               when no write can be picked, or for an urgent read.  b to d are planned with accounting.
-DR-2   A capped partition keeps its pool-backed ready bit;     high     Pool only for partitions neither capped nor          front-end checker assertion that a set
-       a commit raising a reserve under full occupancy drives           ACT-limited, signed pool, a ready bit also needs a   ready bit is followed by acceptance; the
-       the pool negative.                                               free index.                                          capped case needs the accounting unit.
-DR-3   A read waiting on a fill that returns uncorrectable     high     Poison bit per write entry; SLVERR on forwarding;    top: ``test_poisoned_fill``;
-       gets garbage with OKAY; a full rewrite stays poisoned.           an all-ones byte mask clears it.                     queue: ``test_poisoned_fill``
+DR-1   Write drain never ends: partial writes whose fills      high     Watermarks count only writes that can progress.      top: ``test_random_mix``,
+       cannot issue in write mode, a capped writer, a PRE               Fills are ordinary reads in either direction. Write  ``test_random_same_line_storm`` (a),
+       refused for an earlier partition's read hit, a steady            mode ends at WM_LOW, after WM_HIGH - WM_LOW WRs,     ``test_capped_writer_does_not_hold_write_mode``
+       write stream starving floor reads.                               when no write can be picked, or for an urgent read.  (b),
+                                                                                                                             ``test_write_miss_precharge_beside_read_hits``
+                                                                                                                             (c),
+                                                                                                                             ``test_floor_reads_beside_write_stream``
+                                                                                                                             (d)
+DR-2   A capped partition keeps its pool-backed ready bit; a   high     Pool only for partitions neither capped nor          top:
+       commit raising a reserve under full occupancy drives             ACT-limited, signed pool, a ready bit also needs a   ``test_reserve_raised_under_full_occupancy``,
+       the pool negative.                                               free index.                                          ``test_ceiling_beside_normal_partition``;
+                                                                                                                             front-end checker assertion that a set
+                                                                                                                             ready bit with a matching request is
+                                                                                                                             accepted
+DR-3   A read waiting on a fill that returns uncorrectable     high     Poison bit per write entry; SLVERR on forwarding; an top: ``test_poisoned_fill``; queue:
+       gets garbage with OKAY; a full rewrite stays poisoned.           all-ones byte mask clears it.                        ``test_poisoned_fill``
 DR-4   A toggle handshake across the APB crossing replays or   high     Four-phase level handshake; each side ignores the    unit: ``test_regs_unit`` (each reset alone
        invents an access after a reset of one side.                     other until it has seen it low; PSLVERR during core  after odd and even counts and
-                                                                        reset.                                               mid-transfer, first-cycle access);
-                                                                                                                             top: ``test_apb_reset_mid_traffic``
-DR-5   One late PHY read burst is taken as the next read's     high     Sticky fatal PHY error: no further command, SLVERR   unit: ``test_phy_fatal_late_burst``;
-       data.                                                            on every read, fills poisoned.                       top: ``test_phy_fatal_late_burst``,
+                                                                        reset.                                               mid-transfer, first-cycle access); top:
+                                                                                                                             ``test_apb_reset_mid_traffic``
+DR-5   One late PHY read burst is taken as the next read's     high     Sticky fatal PHY error: no further command, SLVERR   unit: ``test_phy_fatal_late_burst``; top:
+       data.                                                            on every read, fills poisoned.                       ``test_phy_fatal_late_burst``,
                                                                                                                              ``test_phy_fatal_missing_burst``
 DR-6   PRE, REF or RFM in the same cycle as a column command   high     S1b drops a row pick on the column pick's bank; S2   timing-checker checker assertions; the
-       to the same bank or rank.                                        refuses maintenance and PRE on a bank or rank with   device model checks every command in every
-                                                                        a column command or ACT that cycle.                  top-level test
+       to the same bank or rank.                                        refuses maintenance and PRE on a bank or rank with a device model checks every command in every
+                                                                        column command or ACT that cycle.                    top-level test
 DR-7   One ID streaming reads gets one beat per three cycles.  high     A successor is released when its predecessor is      top: ``test_throughput_sequential_read``
                                                                         taken by the R arbiter; skid buffer keeps order.     (single ID)
-DR-8   An idle partition returns with a stale virtual time.    high     Idle partitions clamped to the smallest backlogged   planned with the accounting unit
-                                                                        virtual time.
-DR-9   A row-hit stream keeps PREab from fitting, so REFab     high     Urgent refresh and RFM-pending also mask column      top: the device model's refresh deadline
-       misses its deadline.                                             picks.                                               check in ``test_throughput_sequential_read``
-DR-10  The S2 issue loop is about 45 gate levels.              high     Registered 4-bit earliest-slot codes, fixed lane     not yet shown: S2 maps to 27 ASAP7
-                                                                        order, precomputed counter loads.                    cells (README known issues)
-DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split into S1a and S1b with an "older and same    not yet shown: S1b is estimated at
-                                                                        partition" matrix; masks over two cycles.            about 30 levels (README known issues)
-DR-12  All-bank refresh closes a rank about 101 cycles, so     high     Same-bank refresh mode. Among urgent sets, those     unit: the urgent-set order test in
-       the isolation tail fails.                                        without a read of an urgent partition go first.      ``dv/unit/ecc/test_refresh.py``; the
-                                                                                                                             isolation target is not yet measured
-DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            planned with the row-hammer tracker
-       RAM's event queue.
+DR-8   An idle partition returns with a stale virtual time.    high     Idle partitions clamped to the smallest backlogged   unit: ``dv/unit/acct`` wrap cases at a
+                                                                        virtual time.                                        24-bit virtual time,
+                                                                                                                             ``dv/unit/acct_smoke``
+DR-9   A row-hit stream keeps PREab from fitting, so REFab     high     Urgent refresh and RFM-pending also mask column      top:
+       misses its deadline.                                             picks.                                               ``test_row_hits_until_refresh_urgent``
+                                                                                                                             under the device model's refresh bounds
+DR-10  The S2 issue loop is about 45 gate levels.              high     Registered 4-bit earliest-slot codes, fixed lane     not yet shown: the whole-design make synth
+                                                                        order, precomputed counter loads.                    has not finished (README known issues)
+DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split into S1a and S1b with an "older and same    not yet shown: the whole-design make synth
+                                                                        partition" matrix; masks over two cycles.            has not finished (README known issues)
+DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
+       isolation tail fails.                                            without a read of an urgent partition go first.      and ``test_isolation_all_bank_refresh``;
+                                                                                                                             the same-bank figure misses the target
+                                                                                                                             (README known issues)
+DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            unit: the DR-13 case of
+       RAM's event queue.                                                                                                    ``dv/unit/tracker``; top:
+                                                                                                                             ``test_act_burst_after_refresh``
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Second review
@@ -54,21 +65,61 @@ Second review
 ====== ======================================================= ======== ==================================================== ==========================================
 id     failing case                                            severity fix                                                  covered by
 ====== ======================================================= ======== ==================================================== ==========================================
-SR-1   A read waiting on a partial write's fill hangs, because high     Fills are ordinary reads and issue in either         top: ``test_two_merged_partials``;
-       fills issued only in write mode and an urgent read               direction. A read waiting on an entry with an        queue: ``test_partial_write_fill_merge``;
-       ends write mode.                                                 unsent predecessor forces write mode.                the forced case is planned
-SR-2   A fill returning after the entry's mask became all      high     The WR waits for the outstanding fill; a fill that   ordering model case M1-4; queue:
-       ones poisons acknowledged data, or lands in a reused             returns to a full entry is discarded with its error. ``test_fill_outstanding_holds_wr``
-       entry.
-SR-3   A partition that cannot reach its floor ends every      medium   A batch entered at WM_HIGH sends at least            planned with the accounting unit (urgent
-       write batch, so no tenant's writes drain.                        MIN_WR_BATCH WRs before an urgent read ends it.      is always low until then)
-SR-4   Two same-ID reads of one line see it go back in time.   high     A WR waits for every older read of its line that     ordering model cases M1-2, M1-3, M2-1;
-                                                                        has not sent its RD; waiting reads of one entry      queue: ``test_wr_waits_for_older_reads``,
-                                                                        forward oldest first.                                ``test_forwards_oldest_first``
-SR-5   The hit-streak cap allows a PRE but hits keep winning   high     At the cap the bank's column candidates are removed  planned directed test (test plan)
-       the column pick, so the PRE never fits.                          until its PRE has been sent.
-SR-6   Virtual times of backlogged partitions drift apart      high     Each backlogged partition's virtual time is held     planned with the accounting unit
-       until the modular compare inverts.                               within a fixed distance of a common virtual time.
+SR-1   A read waiting on a partial write's fill hangs, because high     Fills are ordinary reads and issue in either         top: ``test_two_merged_partials``,
+       fills issued only in write mode and an urgent read ends          direction. A read waiting on an entry with an unsent ``test_forced_write_mode``; queue:
+       write mode.                                                      predecessor forces write mode.                       ``test_partial_write_fill_merge``
+SR-2   A fill returning after the entry's mask became all ones high     The WR waits for the outstanding fill; a fill that   ordering model case M1-4; queue:
+       poisons acknowledged data, or lands in a reused entry.           returns to a full entry is discarded with its error. ``test_fill_outstanding_holds_wr``
+SR-3   A partition that cannot reach its floor ends every      medium   A batch entered at WM_HIGH sends at least            top: ``test_min_write_batch`` (fails,
+       write batch, so no tenant's writes drain.                        MIN_WR_BATCH WRs before an urgent read ends it.      README known issues),
+                                                                                                                             ``test_floor_reads_beside_write_stream``
+SR-4   Two same-ID reads of one line see it go back in time.   high     A WR waits for every older read of its line that has ordering model cases M1-2, M1-3, M2-1;
+                                                                        not sent its RD; waiting reads of one entry forward  queue: ``test_wr_waits_for_older_reads``,
+                                                                        oldest first.                                        ``test_forwards_oldest_first``
+SR-5   The hit-streak cap allows a PRE but hits keep winning   high     At the cap the bank's column candidates are removed  top: ``test_hit_streak_cap``,
+       the column pick, so the PRE never fits.                          until its PRE has been sent.                         ``test_hit_streak_cap_urgent`` (fails,
+                                                                                                                             README known issues)
+SR-6   Virtual times of backlogged partitions drift apart      high     Each backlogged partition's virtual time is held     accounting checker assertion on the clamp;
+       until the modular compare inverts.                               within a fixed distance of a common virtual time.    unit: ``dv/unit/acct`` wrap cases
+====== ======================================================= ======== ==================================================== ==========================================
+
+Review of the landed main path
+------------------------------
+
+Reading the RTL and testbench of the landed main path turned up the faults below.
+
+====== ======================================================= ======== ==================================================== ==========================================
+id     failing case                                            severity fix                                                  covered by
+====== ======================================================= ======== ==================================================== ==========================================
+RV-1   A fatal PHY error stops the write side. No WR issues,   high     Held writes are freed without a WR and lost. A write queue:
+       write entries are never freed, and once the write queue          accepted after the error completes with SLVERR and   ``test_fatal_error_with_full_write_queue``,
+       is full AWREADY and WREADY stay low and writes back up           takes no entry. Fills do not issue, and reads        ``test_random_fatal_error``; top:
+       into the mesh.                                                   waiting on an entry complete with SLVERR.            ``test_writes_after_phy_fatal``,
+                                                                                                                             ``test_phy_fatal_with_write_queue_full``
+RV-2   ARREADY, AWREADY and WREADY are combinational from the  medium   The three READY outputs come from flops. A request   top: ``test_held_read``,
+       request's fields and the partition ready bits, an                whose partition bit was clear is taken into a        ``test_held_write``,
+       input-to-output path through every instance at the mesh          one-entry hold register per channel and the channel  ``test_raw_requests_mix``,
+       port.                                                            stops until it has its entry.                        ``test_aw_before_w``, ``test_w_before_aw``
+                                                                                                                             and the throughput tests; the SDC times
+                                                                                                                             the READY ports as flop-to-port paths
+RV-3   wq_fe_install_ready is combinational from the front     low      The write queue registers the fill merge and drives  queue:
+       end's decode register.                                           install ready from that register.                    ``test_install_ready_from_registered_state``
+RV-4   A read matching an entry on which an older DRAM read    low      The note is changed: the older read sends its RD     queue:
+       waits is forwarded at once, against the                          before the entry's WR, so forwarding at once keeps   ``test_forward_while_older_reads_wait``;
+       microarchitecture note.                                          every outcome rule. Both ordering models now default make model
+                                                                        FWD_WAITS_FOR_PENDING to false and run clean.
+RV-5   The timing checker has no testbench of its own.         medium   dv/unit/timing drives random and directed picks      unit: ``dv/unit/timing``; mutants M16 to
+                                                                        against a model of every timing rule and checks that M20 killed
+                                                                        each legal pick issues at its earliest slot.
+RV-6   The mutants of the front end, scheduler and timing      medium   The timing checker's rows run against its unit       README known issues
+       checker are not run.                                             testbench. The front-end and scheduler rows still
+                                                                        need a top-level build each and are not run.
+RV-7   The directed tests for the forced write mode (SR-1) and medium   Both written from the interface's Scheduling         top: ``test_forced_write_mode``,
+       the hit-streak cap (SR-5) are not written.                       section.                                             ``test_hit_streak_cap``,
+                                                                                                                             ``test_hit_streak_cap_urgent``
+RV-8   A WM_HIGH above the 63 host write entries never starts  low      SCHED_WM takes WM_HIGH 1 to 63, WM_LOW below it and  unit: ``slave_errors`` (regs)
+       a write batch by itself.                                         MIN_WR_BATCH up to WM_HIGH - WM_LOW, and gives
+                                                                        PSLVERR otherwise.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review
@@ -87,49 +138,48 @@ after its ACT, well inside tRAS. A refresh and an RFM on one set run one after t
 ====== ======================================================= ======== ==================================================== ==========================================
 id     failing case                                            severity fix                                                  covered by
 ====== ======================================================= ======== ==================================================== ==========================================
-TR-1   Reads hang after a fatal PHY error. A read queued       high     From the error on, every read without an issued RD,  open
-       without its RD, a read waiting on a successor entry              and every AR taken later, completes with SLVERR in
-       and every AR taken after the error have no path to an            ID order through the return buffer. The interface
-       R beat, so their IDs block for good.                             states ``rd_part_ready`` after the error as it does
-                                                                        for writes.
-TR-2   A locked entry whose WR pick S2 dropped is capped       high     A locked entry's WR is treated as already picked     open
-       before it is picked again. A read waiting on its                 and ignores cap and ACT limit. The force counts only
-       successor forces write mode to the window's end, and             predecessors whose WR can be picked.
+TR-1   Reads hang after a fatal PHY error. A read queued       high     No hang was found in the RTL: every such read        queue:
+       without its RD, a read waiting on a successor entry and          completes with SLVERR in ID order. The interface now ``test_fatal_error_reads_of_one_bank``;
+       every AR taken after the error have no path to an R              states it, and after the error cap and ACT limit no  top: ``test_reads_after_phy_fatal``,
+       beat, so their IDs block for good.                               longer clear a rd_part_ready bit.                    ``test_capped_read_credit_after_phy_fatal``
+TR-2   A locked entry whose WR pick S2 dropped is capped       high     Not fixed. A locked entry's WR should be treated as  not covered; README known issues
+       before it is picked again. A read waiting on its                 already picked and ignore cap and ACT limit.
+       successor forces write mode to the window's end, and
        reads of every partition stall.
-TR-3   RH_THRESHOLD 1 with tRCD 48. Every ACT makes its bank   high     The pending bit masks ACTs at once and column        open
-       pending, the read's RD is masked, RFMsb clears the               commands only once tRAS has passed since the bank's
-       bit and the next ACT sets it again. The read never               ACT, so the read that opened the row is served. The
-       returns.                                                         interface rule is reworded to match.
-TR-4   Error reads bypass the reserves. A capped partition's   high     An error request is admitted like any request of     open
-       same-ID error reads queue behind its stuck read, take            its partition (reserve or positive pool, with cap
-       all 60 indexes and keep every other partition's                  and ACT limit ignored) and counts in occ(p).
-       reserve unmet until the window ends.
-TR-5   A capped partition's four partial writes hold fill      high     A fill index is taken only while the partition is    open
-       indexes 60 to 63 until the window ends. Another                  neither capped nor ACT-limited, and an unpicked
-       partition's partial write gets no fill, and its reads            fill gives its index back when its partition becomes
-       of that line wait as long.                                       so.
-TR-6   Same-bank refresh under load. Every set is postponed    high     A set at its budget is refreshed at its own slot,    unit: the same-bank tests in
-       to POSTPONE_MAX, one tREFI tick makes all eight urgent           j x tREFI / 8 after the common tick, before the      ``dv/unit/ecc/test_refresh.py``
-       together and all 64 banks are blocked at once. The               next tick makes it urgent, so one set is blocked at
-       isolation tail fails as in DR-12.                                a time. In all-bank mode the ranks are tREFI / 2
+TR-3   RH_THRESHOLD 1 with tRCD 48. Every ACT makes its bank   high     RH_THRESHOLD starts at 2, so the ACT that opens a    unit: ``slave_errors`` (regs); top:
+       pending, the read's RD is masked, RFMsb clears the bit           row for its first read never makes the bank pending. ``test_rh_threshold_two``
+       and the next ACT sets it again. The read never returns.          The rule applies from the sixth cycle after the ACT
+                                                                        that reached the threshold.
+TR-4   Error reads bypass the reserves. A capped partition's   high     An error read is admitted like any read of its       top: ``test_error_reads_within_reserves``
+       same-ID error reads queue behind its stuck read, take            partition (reserve or positive pool, with cap and
+       all 60 indexes and keep every other partition's reserve          ACT limit ignored) and counts in occ(p) until its R
+       unmet until the window ends.                                     handshake.
+TR-5   A capped partition's four partial writes hold fill      high     An entry of a capped or ACT-limited partition        queue:
+       indexes 60 to 63 until the window ends. Another                  requests no fill, and a fill request not yet taken   ``test_capped_partition_takes_no_fill_index``,
+       partition's partial write gets no fill, and its reads            by the read queue is withdrawn. A fill already in    ``test_capped_fill_request_withdrawn``
+       of that line wait as long.                                       the read queue keeps its index.
+TR-6   Same-bank refresh under load. Every set is postponed to high     A set at its budget is refreshed at its own slot, j  unit: the same-bank tests in
+       POSTPONE_MAX, one tREFI tick makes all eight urgent              x tREFI / 8 after the common tick, before the next   ``dv/unit/ecc/test_refresh.py``; top:
+       together and all 64 banks are blocked at once. The               tick makes it urgent, so one set is blocked at a     ``test_refresh_postponed_same_bank``; the
+       isolation tail fails as in DR-12.                                time. In all-bank mode the ranks are tREFI / 2       isolation target is still missed
                                                                         apart.
-TR-7   A core reset a few cycles after an RD. The burst        medium   Read bursts are ignored and not checked until        open
-       arrives after the reset has ended, none is due, so               STATUS.INIT_DONE rises again.
-       PHY_FATAL is set at once and stays until the next
-       core reset.
-TR-8   A partition that is urgent but cannot be served         medium   Only partitions that are urgent and neither capped   open
-       (capped with FLOOR_PCT above CEIL_PCT, or ACT-limited            nor ACT-limited end write batches and order urgent
-       with only row misses) ends every write batch after               refresh. A commit with any FLOOR_PCT above its
-       MIN_WR_BATCH WRs, so batches shrink from 24 to 8.                CEIL_PCT is refused.
-TR-9   A commit lowers CEIL_PCT from 100 to 0. For one or two  low      The capped compare takes its limit from the staged   open
-       cycles after the boundary the registered product is              values two cycles before the boundary, so the new
-       the old one, so usage reaches 8 cycles of charges                ceiling holds from the first cycle.
-       against the stated bound of 6.
-TR-10  After a fatal PHY error no REF issues, so the refresh   low      Refresh and RFM obligations end at the fatal error,  open
-       rule, stated to hold whatever the load, fails about              and the device model stops checking them there.
+TR-7   A core reset a few cycles after an RD. The burst        medium   Read bursts are checked from the first RD after a    unit:
+       arrives after the reset has ended, none is due, so               core reset, so a stale burst is dropped without an   ``test_phy_fatal_early_and_unexpected``;
+       PHY_FATAL is set at once and stays until the next core           error.                                               top: ``test_short_core_reset``
+       reset.
+TR-8   A partition that is urgent but cannot be served (capped medium   A capped or ACT-limited partition is never urgent.   not covered by a directed test
+       with FLOOR_PCT above CEIL_PCT, or ACT-limited with only          Refusing a commit with FLOOR_PCT above CEIL_PCT is
+       row misses) ends every write batch after MIN_WR_BATCH            not built.
+       WRs, so batches shrink from 24 to 8.
+TR-9   A commit lowers CEIL_PCT from 100 to 0. For one or two  low      The interface bound is 8 cycles of charges.          top: ``test_reconfigure_at_ceiling``,
+       cycles after the boundary the registered product is the                                                               ``test_ceiling_beside_normal_partition``
+       old one, so usage reaches 8 cycles of charges against
+       the stated bound of 6.
+TR-10  After a fatal PHY error no REF issues, so the refresh   low      Refresh and RFM obligations end at the fatal error,  top:
+       rule, stated to hold whatever the load, fails about              and the device model stops checking them there.      ``test_phy_fatal_with_write_queue_full``
        (POSTPONE_MAX + 1) x tREFI later.
-TR-11  RH_THRESHOLD lowered under traffic (4096 to 100) while  low      RH_CFG takes writes only while CTRL.ENABLE is low.   open
-       a row has count 200. The bank stays unmitigated until
+TR-11  RH_THRESHOLD lowered under traffic (4096 to 100) while  low      RH_CFG takes writes only while CTRL.ENABLE is low.   unit: ``slave_errors`` (regs); top:
+       a row has count 200. The bank stays unmitigated until                                                                 ``test_rh_threshold_two``
        that row is next activated, and the rule names no
        threshold for ACTs made before the write.
 ====== ======================================================= ======== ==================================================== ==========================================
