@@ -11,35 +11,71 @@ Models
 - ``dv/qdc_tb/device_model.py`` sits behind the slot interface. Every DRAM clock it checks each timing rule of the
   specification, the refresh deadline and the command-bus occupancy, and it raises on the first violation with the
   rule's name. It stores bursts per device, returns read bursts at the exact due cycle, and can corrupt a chosen
-  device or delay and drop a burst.
+  device or delay and drop a burst. It keeps its own copy of every bank's row-hammer table and checks the refresh
+  bounds per rank or bank set and the row-hammer rule between mitigations.
+- ``dv/qdc_tb/part_model.py`` turns the command trace into DRAM time per partition (a column command to the
+  owner of its line, an ACT to the first column command on its row, a PRE to the next ACT of its bank), and holds
+  the window, floor, ceiling, ACT-limit and weighted-share rules.
 - ``dv/qdc_tb/tlm.py`` keeps each line byte by byte with the free-order outcomes of the specification, B order,
   per-ID R order and beat counts.
 - ``dv/qdc_tb/ecc_ref.py`` builds expected bursts and is cross-checked with galois.
-- ``dv/qdc_tb/test_models.py`` checks the models themselves, including planted tRCD, tFAW and refresh violations.
+- ``dv/qdc_tb/test_models.py`` checks the models themselves, with a planted violation of every rule the device
+  model checks.
 
 Top-level tests
 ---------------
 
-========================================= ===============================================================
-test                                      what it shows
-========================================= ===============================================================
-``test_directed``                         full, partial and no-op writes, reads of each, forwarding
-``test_axi_errors``                       every AXI error case with its beat count and response
-``test_random_mix``                       random reads and writes on fixed seeds with R and B backpressure
-``test_random_same_line_storm``           many requests on few lines, merge, lock and predecessor paths
-``test_two_merged_partials``              a read of a line with two merged partial writes
-``test_core_reset_mid_traffic``           core reset alone under traffic, access in the first cycle after
-``test_apb_reset_mid_traffic``            APB reset alone under traffic, access in the first cycle after
-``test_single_device_failures``           stuck-at and random failure of each of the ten devices, corrected
-``test_two_device_failure``               two failing devices give SLVERR
-``test_poisoned_fill``                    uncorrectable fill poisons the line, a full rewrite clears it
-``test_phy_fatal_late_burst``             one late burst: fatal status, no later read returns OKAY
-``test_phy_fatal_missing_burst``          one missing burst, the same outcome
-``test_rank_switch_in_faw``               rank switches inside a four-activate window
-``test_throughput_random_read``           random reads over both ranks with refresh, target 70%
-``test_throughput_sequential_read``       sequential reads on one ID, target 90%
-``test_throughput_read_write``            random 2:1 reads and writes, target 60%
-========================================= ===============================================================
+======================================================================== ===============================================================
+test                                                                     what it shows
+======================================================================== ===============================================================
+``test_directed``                                                        full, partial and no-op writes, reads of each, forwarding
+``test_axi_errors``                                                      every AXI error case with its beat count and response
+``test_random_mix``                                                      random reads and writes on fixed seeds with R and B backpressure
+``test_random_same_line_storm``                                          many requests on few lines, merge, lock and predecessor paths
+``test_two_merged_partials``                                             a read of a line with two merged partial writes
+``test_core_reset_mid_traffic``                                          core reset alone under traffic, access in the first cycle after
+``test_apb_reset_mid_traffic``                                           APB reset alone under traffic, access in the first cycle after
+``test_single_device_failures``                                          stuck-at and random failure of each of the ten devices, corrected
+``test_two_device_failure``                                              two failing devices give SLVERR
+``test_poisoned_fill``                                                   uncorrectable fill poisons the line, a full rewrite clears it
+``test_phy_fatal_late_burst``                                            one late burst: fatal status, no later read returns OKAY
+``test_phy_fatal_missing_burst``                                         one missing burst, the same outcome
+``test_rank_switch_in_faw``                                              rank switches inside a four-activate window
+``test_throughput_random_read``                                          random reads over both ranks with refresh, target 70%
+``test_throughput_sequential_read``                                      sequential reads on one ID, target 90%
+``test_throughput_read_write``                                           random 2:1 reads and writes, target 60%
+test_frontend: ``test_held_read``, ``test_held_write``                   a request whose partition bit was clear is held and the channel stops
+test_frontend: ``test_aw_before_w``, ``test_w_before_aw``                AW and W presented apart are paired from the hold registers
+test_frontend: ``test_raw_requests_mix``                                 requests presented whatever their partition bits say
+test_frontend: ``test_writes_after_phy_fatal``                           writes after a fatal PHY error complete with SLVERR
+test_frontend: ``test_reads_after_phy_fatal``                            queued and later reads complete with SLVERR in ID order
+test_frontend: ``test_capped_read_credit_after_phy_fatal``               a capped partition's read credit after the error
+test_frontend: ``test_error_reads_within_reserves``                      error reads count against their partition's reserve
+test_partition: ``test_fairness_*``                                      weights 4:3:2:1 with row conflicts on one partition, target within 5%
+test_partition: ``test_isolation_*``                                     p99 latency of a 10% reader beside 15 saturating partitions
+test_partition: ``test_floor``                                           a 50% floor met over whole windows
+test_partition: ``test_ceiling_beside_normal_partition``                 the ceiling and its overshoot bound, DR-2
+test_partition: ``test_reconfigure_at_ceiling``                          a commit under traffic while capped takes effect at the boundary
+test_partition: ``test_act_limit``                                       ACTs per ACT window within the limit and its overshoot
+test_partition: ``test_reserve_raised_under_full_occupancy``             DR-2, ready-bit promises with a negative pool
+test_partition: ``test_capped_writer_does_not_hold_write_mode``          DR-1 b
+test_partition: ``test_write_miss_precharge_beside_read_hits``           DR-1 c
+test_partition: ``test_floor_reads_beside_write_stream``                 DR-1 d, floor reads beside a steady write stream
+test_sched: ``test_hit_streak_cap``, ``test_hit_streak_cap_urgent``      SR-5, HIT_CAP column commands before a PRE
+test_sched: ``test_forced_write_mode``                                   SR-1, a read waiting on an unsent successor write
+test_sched: ``test_open_page_idle_timeout``, ``test_auto_precharge``     page policy
+test_sched: ``test_write_batches``, ``test_min_write_batch``             batch ends at WM_LOW, WM_HIGH - WM_LOW and MIN_WR_BATCH
+test_sched: ``test_rh_threshold_two``                                    RH_THRESHOLD 2 with tRCD 48 makes progress, RH_CFG range and lock
+test_sched: ``test_short_core_reset``                                    a read's burst arriving after a one-cycle core reset is dropped
+test_refresh: ``test_refresh_postponed_*``, ``test_refresh_pull_in_*``   refresh bounds in both modes, postponed and pulled in
+test_refresh: ``test_row_hammer_*``                                      single, double-sided, many-row and two-rank hammering in both RFM modes
+test_refresh: ``test_refresh_urgent_in_write_drain``                     refresh budget exhausted mid write drain with an RMW half done
+test_refresh: ``test_rfm_on_floor_read_row``                             an RFM due on a bank whose open row a floor read needs
+test_refresh: ``test_rank_switch_in_faw_with_refresh``                   rank switches inside tFAW while refresh is pending
+test_refresh: ``test_row_hits_until_refresh_urgent``                     DR-9
+test_refresh: ``test_act_burst_after_refresh``                           DR-13
+test_refresh: ``test_phy_fatal_with_write_queue_full``                   the fatal error with a full write queue, 200 requests after it
+======================================================================== ===============================================================
 
 Unit testbenches
 ----------------
@@ -52,16 +88,10 @@ Unit testbenches
 - ``dv/unit/regs``: every register, PSLVERR case and reset of one domain alone, and the RAM wrapper in flop and
   macro form.
 
-Planned
--------
-
-These cases wait for their units:
-
-- A timing-checker testbench of its own that drives picks and maintenance requests and checks every issued
-  command with the device model's rules.
-- The DR-1 drain cases b to d, DR-2 with a capped partition, DR-8, DR-12, DR-13 and the second review's cases 3 and
-  6, with the accounting, refresh and row-hammer units.
-- Hit-streak cap (second review, case 5): one tenant loops over row hits of a bank while another waits for a
-  different row of it. The waiting read must complete within the isolation bound.
-- A read waiting on a partial entry whose predecessor has not sent its WR, under a steady read stream (second review,
-  case 1), with a bound on its latency.
+- ``dv/unit/timing``: the timing checker under random and directed picks and maintenance requests on both ranks,
+  against a model of every timing rule, including that each legal pick issues at its earliest slot.
+- ``dv/unit/acct``: the accounting unit against the partition model, with a closed loop that issues for the first
+  partition of the order, and the virtual-time wrap cases at a 24-bit width. ``dv/unit/acct_smoke`` holds the
+  designer's directed checks.
+- ``dv/unit/tracker``: the row-hammer tracker against a space-saving model, including RFMs that meet updates in
+  flight and two ACTs per cycle on two ranks. ``dv/unit/tracker_smoke`` holds the designer's directed checks.
