@@ -97,11 +97,11 @@ TESTS = {
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
     "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.34, 0.29, 0.22, 0.14",
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.36, 0.29, 0.20, 0.15",
     "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.36, 0.32, 0.21, 0.10",
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.37, 0.32, 0.21, 0.10",
     "test_isolation_same_bank_refresh":
-        "same-bank refresh is not built, so the 10% reader's p99 latency under load is over three times idle",
+        "in same-bank refresh mode the 10% reader's p99 read latency under load is 98 cycles against a bound of 83",
     "test_hit_streak_cap_urgent":
         "8 hits go to the reopened row per opening with HIT_CAP 6 while an older read of another row of the bank waits",
     "test_auto_precharge":
@@ -112,8 +112,6 @@ KNOWN_ISSUES = {
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
-    "test_rh_threshold_two":
-        "RH_CFG takes 1 and takes writes while enabled, and a_no_act_to_pending_bank fires at RH_THRESHOLD 2, tRCD 48",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

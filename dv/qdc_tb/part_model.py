@@ -103,7 +103,10 @@ def is_capped(usage, part_cfg, acct):
     return part_cfg.ceil_pct < 100 and 100 * usage >= part_cfg.ceil_pct * acct.window_clocks
 
 
-def is_urgent(usage, elapsed, backlogged, part_cfg):
+def is_urgent(usage, elapsed, backlogged, part_cfg, capped=False, act_limited=False):
+    """A partition that is capped or activation-limited is never urgent."""
+    if capped or act_limited:
+        return False
     return backlogged and 100 * usage < part_cfg.floor_pct * SLOTS * elapsed
 
 

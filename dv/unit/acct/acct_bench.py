@@ -303,13 +303,18 @@ class AcctBench:
                 rule = set()
                 # Usage and elapsed cycles may each be a cycle apart in the design's pipeline, and the window
                 # may start a cycle either side of the one after the pulse.
+                cfg = self.parts[part]
+                limit = cfg.ceil_pct * SLOTS * self.acct.window_len / 100
                 for past in history:
                     for first in (start - 1, start, start + 1):
                         for usage_skew in (-1, 0, 1):
                             usage = self.usage(part, first, past.cycle + usage_skew)
+                            capped = cfg.ceil_pct < 100 and usage >= limit
+                            acts = self.act_count(part, self.act_window_start(past.cycle), past.cycle + usage_skew)
+                            act_limited = acts >= cfg.act_limit
                             for elapsed_skew in (-1, 0, 1):
                                 elapsed = past.cycle + elapsed_skew - first + 1
-                                rule.add(is_urgent(usage, elapsed, past.backlogged[part], self.parts[part]))
+                                rule.add(is_urgent(usage, elapsed, past.backlogged[part], cfg, capped, act_limited))
                 if len(rule) == 1:
                     checked += 1
                     expected = rule.pop()
