@@ -2,19 +2,20 @@
 
 Quakertown-DDRC is a DDR5 RDIMM subchannel controller in SystemVerilog. One instance drives one 40-bit subchannel
 (32 data bits and 8 check bits from ten x4 devices per rank) with two ranks of 32 banks. It takes 64-byte lines from
-a 512-bit AXI4 port, one per cycle, and drives the PHY's digital command interface through a four-lane slot
-interface. The core clock runs at 325 MHz, exactly 1:8 to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst
-fills one core cycle.
+a 512-bit AXI4 port, one per cycle, shares the DRAM among 16 partitions with weights, floors and ceilings, and drives
+the PHY's digital command interface through a four-lane slot interface. The core clock runs at 325 MHz, exactly 1:8
+to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle.
 
 ```
             AXI4 (512 b)                                  APB4 (pclk)
                  |                                             |
    +-------------v-------------+                      +--------v--------+
    | host front end            |                      | APB slave       |
-   |  checks, address map,     |<-------- cfg --------| + crossing      |
-   |  B FIFO, partition ready, |                      | register file   |
-   |  return buffer (64 x 512) |                      +-----------------+
-   +---+-----------------^-----+
+   |  hold registers, checks,  |<-------- cfg --------| + crossing      |
+   |  address map, B FIFO,     |                      | register file,  |
+   |  partition ready bits,    |                      | error log,      |
+   |  return buffer (64 x 512) |                      | counters        |
+   +---+-----------------^-----+                      +-----------------+
        | install          | data / forward
    +---v------+   +-------+------+        +-----------+    +---------------+
    | read     |<->| write queue  |------->| ECC enc   |--->|               |
@@ -22,36 +23,45 @@ fills one core cycle.
    +---+------+   +------+-------+        +-----------+    |  interface    |<--> PHY
        |  entries        | entries   +--->| ECC dec   |<---|  4 lanes,     |
    +---v-----------------v------+    |    +-----------+    |  write launch,|
-   | scheduler (S1a, S1b)       |    |                     |  read capture |
-   +-------------+--------------+    |                     +-------^-------+
+   | scheduler (S1a, S1b)       |<---+-- partition order   |  read capture |
+   +-------------+--------------+    |   (accounting)      +-------^-------+
                  | picks             |                             |
-   +-------------v--------------+    |    +-----------+            |
-   | timing checker (S2, S3)    |----+----| refresh   |            |
-   | 64 bank machines, ranks,   |--------------------------------->+
-   | data bus                   |  commands
-   +----------------------------+
+   +-------------v--------------+    |    +---------------------+  |
+   | timing checker (S2, S3)    |----+----| refresh, row-hammer |  |
+   | 64 bank machines, ranks,   |<--------| tracker, RFM        |  |
+   | data bus                   |-----------------------------------+
+   +----------------------------+  commands
 ```
 
 ## Features
 
-- AXI4 slave with 512-bit data and single-line bursts, AWREADY and WREADY raised together, posted writes with B
-  responses in acceptance order, partial writes merged and completed by read-modify-write, and the AXI error cases
-  with the right beat counts.
+- AXI4 slave with 512-bit data and single-line bursts. ARREADY, AWREADY and WREADY come from flops, and a request
+  whose partition has no room waits in a one-entry hold register per channel.
+- Posted writes with B responses in acceptance order, partial writes merged and completed by read-modify-write, and
+  the AXI error cases with the right beat counts.
 - Address map to rank, bank group, bank, row and column with programmable row-bit XOR hashing.
 - 64-entry read queue and 64-entry write queue with read-after-write forwarding, same-line merging, predecessor
-  ordering and a 64 x 512 write data buffer.
-- Return buffer of 64 lines with per-ID read order at one beat per cycle.
-- Per-partition reserves with a signed shared pool, and registered per-partition ready bits.
+  ordering and a 64 x 512 write data buffer. Return buffer of 64 lines with per-ID read order at one beat per cycle.
+- 16 partitions with per-partition reserves and a signed shared pool behind registered ready bits. The accounting
+  unit charges every command in DRAM clocks, orders partitions by weighted virtual time with urgent floors first,
+  caps a partition at its ceiling per window, limits ACTs per partition, and applies staged configuration together
+  at a window boundary.
 - Scheduler with one column and two row picks per cycle, first-ready oldest-first within the partition order, read
   and write batching with watermarks, open page with idle timeout or auto-precharge, and a row-hit streak cap.
 - Timing checker with 64 bank machines enforcing every programmed constraint in DRAM clocks at slot resolution.
-- All-bank refresh every tREFI on each rank.
+- Refresh per rank (all-bank) or per bank set (same-bank), postponed under load up to POSTPONE_MAX, pulled in when
+  idle up to PULLIN_MAX, and urgent at its budget.
+- Row-hammer tracker with a 16-entry space-saving table per bank in one 32 x 480 RAM per rank, and RFMsb or RFMab
+  when a row reaches RH_THRESHOLD.
 - RS(10,8) chipkill ECC over GF(2^8), correcting any single-device failure, with poisoning of uncorrectable fills.
-- Sticky fatal PHY error handling.
+- Error log with CE and UE counts, the last corrected and first uncorrectable line with device and syndrome, a CE
+  threshold interrupt, and five 48-bit counters per partition read with a snapshot.
+- Sticky fatal PHY error handling, under which every request still completes.
 - APB4 register file across a four-phase clock crossing, and a C header in `sw/qdc_regs.h`.
 
 The specification is `doc/interface.rst`. The microarchitecture is described in `doc/architecture.rst`, the
-review findings in `doc/design_review.rst` and the ordering model in `doc/order_model.rst`.
+review findings in `doc/design_review.rst`, the ordering model in `doc/order_model.rst` and the tests in
+`doc/test_plan.rst`.
 
 ## Layout
 
@@ -59,8 +69,9 @@ review findings in `doc/design_review.rst` and the ordering model in `doc/order_
 |---|---|
 | `rtl/` | the design, file lists `qdc_ddrc.f` (simulation and lint) and `qdc_ddrc_asap7.f` (synthesis build) |
 | `rtl/checkers/` | bound assertion modules |
-| `dv/` | Python device model, transaction-level model, cocotb top-level tests, unit testbenches |
+| `dv/` | Python device, transaction-level and partition models, cocotb top-level tests, unit testbenches |
 | `model/` | Murphi models of the queue ordering protocol |
+| `mutants/` | the table of deliberate one-line test bugs and the unit each belongs to |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
 | `sw/` | register header |
 | `scripts/` | lint, elaboration and mutant scripts |
@@ -75,74 +86,116 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
 checks for latches, loops, undriven and multiply driven nets), `make test` (unit and top-level tests with
-assertions on) and `make mutants`. `.ci/run` installs the Python packages listed in `dv/requirements.txt` first.
-`make model` runs the ordering models with rumur and `make synth` runs synthesis on ASAP7. Neither is part of CI.
+assertions on) and `make mutants`. `.ci/run` installs the Python packages listed in `dv/requirements.txt` and the
+rumur package first. A test listed as a known issue runs as an expected failure and does not fail CI. `make model`
+runs the ordering models with rumur and `make synth` runs synthesis on ASAP7. Neither is part of CI.
 
 ## Measured results
 
-Every figure below was measured by `make test-top` (tests `test_throughput_*`, seed 1), from the command trace at
-the slot interface by the device model, over a 3,000-cycle window after 600 cycles of warm-up, with all-bank refresh
-at the reference tREFI. A test fails when its figure misses the target.
+Every figure below was measured by `make test-top` on seed 1, from the command trace at the slot interface. A test
+fails when its figure misses the target, except the tests listed under known issues.
+
+The throughput tests (`test_throughput_*`) count data-bus bursts over a 3,000-cycle window after 600 cycles of
+warm-up, with all-bank refresh at the reference tREFI and a postponement budget of one, so that the window carries
+the refreshes owed in it.
 
 | traffic | target | measured |
 |---|---|---|
 | uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 81.2% |
-| sequential reads on one ID | 90% | 92.3% |
-| random 2:1 read-to-write | 60% | 73.6% |
+| sequential reads on one ID | 90% | 92.5% |
+| random 2:1 read-to-write | 60% | 74.6% |
 
-The fairness and isolation targets are not measured, because the partition accounting unit is not built.
+The fairness tests (`test_fairness_conflict_on_weight_4` and `_on_weight_1`) run four saturating partitions
+weighted 4:3:2:1, one of which issues only row conflicts into one bank group, and compute each partition's DRAM time
+from the trace over two 20,000-cycle spans after warm-up. The isolation tests (`test_isolation_*`) measure the 99th
+percentile read latency of a partition reading at 10% of peak while the other 15 saturate, one of them hammering
+two rows, against three times its mean latency with the others idle. Both targets are missed.
+
+| test | target | measured (span 1, span 2) |
+|---|---|---|
+| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.359/0.357, 0.282/0.294, 0.201/0.205, 0.158/0.145 |
+| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.367/0.367, 0.318/0.322, 0.213/0.210, 0.103/0.101 |
+| isolation, same-bank refresh | p99 within 3 x idle (83 cycles) | 98 cycles |
+| isolation, all-bank refresh (reported, not a target) | 93.8 cycles | 144 cycles |
 
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
-`scripts/mutants.py`) to a copy of `rtl/` and runs its unit's tests against it. All 15 rows of the queue, ECC and
-PHY, and register units are killed. One row was removed when its line was rewritten, and one row was drawn in its
-place. The draw took three control lines and two data lines in each unit, so 19 of the 30 rows are in control
-logic.
+`scripts/mutants.py`) to a copy of `rtl/` and runs its unit's tests against it. The table holds 39 rows. The 26 rows
+of the queue, timing-checker, ECC and PHY, refresh, register, accounting and tracker units run in CI, and every one
+of them is killed. Four rows whose lines were rewritten left the table and four rows were drawn in their units in
+their place, and nine rows were drawn for the accounting, tracker and observability units. Rows whose lines only
+moved keep their text with the new line number.
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
-only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. These units were run on the RTL
-as landed:
+only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`.
 
-| unit | cells | macros | worst setup slack (ps) | logic depth |
-|---|---|---|---|---|
-| `qdc_ecc_enc` | 6,729 | 0 | +2,030 | 10 |
-| `qdc_ecc_dec` | 10,454 | 0 | +1,963 | 10 |
-| `qdc_phy_if` | 5,920 | 0 | +1,825 | 1 |
-| `qdc_refresh` | 658 | 0 | +2,025 | 8 |
-| `qdc_regs` | 7,811 | 0 | +2,129 | 8 |
-| `qdc_axi_frontend` | 45,820 | 8 | +1,354 | 13 |
+| unit | RTL | cells | macros | worst setup slack (ps) | logic depth |
+|---|---|---|---|---|---|
+| `qdc_axi_frontend` | this release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 |
+| `qdc_part_acct` | this release, before the urgent rule excluded capped partitions | 62,335 | 0 | +994 | 30 |
+| `qdc_rh_tracker` | this release | 18,081 | 16 | +1,707 | 13 |
+| `qdc_ecc_enc` | previous release | 6,729 | 0 | +2,030 | 10 |
+| `qdc_ecc_dec` | previous release | 10,454 | 0 | +1,963 | 10 |
+| `qdc_phy_if` | previous release | 5,920 | 0 | +1,825 | 1 |
+| `qdc_regs` | previous release | 7,811 | 0 | +2,129 | 8 |
 
-The queues, the scheduler and the timing checker were synthesized only on earlier RTL, and the whole design
-(`make synth`) did not finish within the session, so the 325 MHz target is not yet shown for them.
+The whole design (`make synth`) was started on this release's RTL with SAT-based resource sharing turned off and
+did not finish: ABC's technology mapping of the flattened design ran for over two and a half hours. The queues, the
+scheduler, the timing checker and the refresh unit of this release have not been synthesized, so the 325 MHz target
+is not shown for the whole block.
 
 ## Known issues
 
-- The partition accounting unit is not built. Partitions are served in a rotating order, and weights, floors,
-  ceilings and ACT limits have no effect. The fairness and isolation targets are not measured.
-- Refresh is all-bank only, one REFab per rank every tREFI, with no postponement or pull-in. Same-bank refresh,
-  row-hammer tracking and RFM are not built.
-- Patrol scrub, the error log, the CE-threshold interrupt and the per-partition counters are not built.
-- Queue unit test `test_forward_waits_for_older_pending_reads` fails: a read that matches an entry on which an
-  older DRAM read still waits is forwarded at once. The ordering models show this does not break ordering, but it
-  differs from the microarchitecture as written.
-- Queue unit test `test_install_ready_from_registered_state` fails: `wq_fe_install_ready` is combinational from the
-  decoder's output register instead of coming from a register of the write queue.
-- The timing checker has no testbench of its own yet. It is covered by its bound checker, which recomputes every
-  timing rule, and by the device model in every top-level test.
-- The 15 mutants of the front end, the scheduler and the timing checker are drawn but not run, because their
-  tests are the top-level tests and each mutant needs a full top-level build. The 15 mutants of the queues, the
-  ECC and PHY unit and the registers run in CI.
-- The scheduler is larger than planned (about 300,000 generic gates before mapping) and its S1b stage is estimated
-  at about 30 gate levels. The timing checker's S2 path maps to 27 ASAP7 cells against a budget of about 18 levels.
-  Neither has been timed in the full design.
-- The scheduler's precharge rule is stricter than planned: any pending hit of the current direction blocks a PRE
-  until the hit-streak cap, not only hits of earlier partitions.
-- ARREADY, AWREADY and WREADY depend combinationally on the request's fields and on the partition ready bits.
-- After a fatal PHY error no WR is issued, so write entries are never freed and the write side eventually stops
-  accepting. Reads keep completing with SLVERR.
-- A fill request is not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
-- WM_HIGH above 63 never starts a write batch by itself.
+Targets:
+
+- The fairness target is missed (figures above). Two attempts were made. The second held partitions far ahead in
+  virtual time from ACTs and PREs, which brought every share within about 1% of total DRAM time, but it hung
+  `test_random_mix` and `test_throughput_read_write` and was taken out. Ordering by virtual time alone cannot give
+  weighted shares when most requests are row misses and each partition is limited by its queue entries.
+- The isolation target is missed in same-bank refresh mode, 98 cycles against 83.
+- `test_floor`: a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some
+  windows. A refresh near a window's end blocks the bank for longer than the partition can recover.
+- The whole-design synthesis did not finish, so DR-10 and DR-11 are not shown at 325 MHz. `qdc_part_acct` maps to
+  a logic depth of 30 against the budget of about 18.
+
+Design:
+
+- A locked write entry whose WR pick was dropped and whose partition is then capped is not picked again before the
+  window ends, and a read waiting on its successor forces write mode until then (third review, TR-2).
+- A commit with FLOOR_PCT above CEIL_PCT is not refused (TR-8, second half).
+- `test_hit_streak_cap_urgent`: 8 hits go to the reopened row per opening with HIT_CAP 6, because column picks already
+  in the pipeline still issue.
+- `test_write_batches` and `test_min_write_batch`: write batches run three to four WRs past their end.
+- `test_auto_precharge`: the last of two reads of one row goes without auto-precharge, and the idle timeout closes
+  the row.
+- A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
+  earlier in the order.
+- A fill request is not withdrawn once the read queue has taken it, so up to four fills of a capped or ACT-limited
+  partition keep their read indexes until the cap lifts, and a read waiting on such a partition's partial entry waits
+  as long. A fill is also not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
+- Timing checker (`dv/unit/timing` known issues): a maintenance command waits one cycle after any command of its
+  rank; REFab and RFMab wait for ACT + tRC of every bank rather than tRP after its precharge; a PRE requested on the
+  maintenance port goes out on lane 3. The refresh unit never sends PRE there.
+- The refresh unit runs one refresh or RFM sequence at a time, waits three cycles before each and always sends PREab
+  or PREsb, even to closed banks. It blocks a whole rank after eight busy cycles in a row because of the timing
+  checker's one-cycle hold above.
+- The ready outputs stay high for one cycle after CTRL.ENABLE is cleared in the core. Clearing ENABLE under traffic
+  is not supported.
+- The per-partition counters share one high-half snapshot, so reading another counter's low half between the two
+  halves of one counter breaks its consistency. Events within two cycles of a counter clear may be lost. The
+  maximum read latency counter is not built.
+- Patrol scrub is not built.
+- `qdc_regs.sv` is about 930 lines, past the 600-line split rule.
+
+Verification:
+
+- The error log, the CE threshold and the counters are tested only in the register unit testbench. No top-level test
+  checks them, and the logged address path from the PHY interface through the decoder is not tested.
+- The tracker's tie-break among equal counts and its rule that empty entries match no row cannot be seen at its
+  port, so faults there survive every test.
+- The mutants of the front end, the scheduler and the observability units are drawn but not run. The first two need
+  a top-level build for each mutant, and the last has no tests of its own.
+- The ordering models leave out the fatal PHY error, so the write-side drain after it is shown only by tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
-- The directed tests for a read waiting on an entry whose predecessor has not sent its WR (forced write mode) and
-  for the hit-streak cap under a looping row-hit stream are planned in the test plan, not written.
-- The coverage, formal and pnr targets are not built yet.
+- The non-mesh path of the top-level environment can present a request against a ready bit one cycle old. The
+  partition tests use the mesh model, which does not.
