@@ -16,14 +16,16 @@ host front end     ``axi_frontend``, ``addr_map``, ``return_buffer``            
                                                                                 return buffer with per-ID order
 transaction queues ``read_queue``, ``write_queue``, ``wdata_buf``               read and write CAMs, forwarding,
                                                                                 merge, RMW fill, write data buffer
-partition          ``part_acct``                                                charges, virtual time, floors,
+partition          ``part_acct``, ``part_order``                                charges, virtual time, floors,
 accounting                                                                      ceilings, ACT limits, order
 scheduler          ``scheduler``                                                one column and two row picks a cycle
 timing checker     ``timing_checker``, ``bank_machine``, ``rank_timer``         legality of every command, slots
-refresh and        ``refresh``, ``rh_tracker``                                  bring-up precharge, all-bank and
+refresh and        ``refresh``, ``refresh_owed``, ``rh_tracker``, ``rh_table``  bring-up precharge, all-bank and
 row hammer                                                                      same-bank refresh, tracker, RFM
-ECC                ``ecc_enc``, ``ecc_dec``                                     RS(10,8) encode and decode
-PHY and registers  ``phy_if``, ``regs``, ``apb_slave``                          slot interface, APB registers
+ECC                ``ecc_enc``, ``ecc_dec``, ``ecc_log``                        RS(10,8) encode and decode, error
+                                                                                log
+PHY and registers  ``phy_if``, ``regs``, ``apb_slave``, ``perf_counters``       slot interface, APB registers,
+                                                                                per-partition counters
 ================== ============================================================ =====================================
 
 Shared types, command codes and register offsets are in ``qdc_pkg``. RAMs, synchronizers and reset synchronizers
@@ -250,3 +252,16 @@ The scheduler relies on two properties of the order. Virtual times of backlogged
 distance of each other, well under half the counter range, so the modular compare never inverts. A write batch
 entered at WM_HIGH sends at least MIN_WR_BATCH WRs before a read of an urgent partition ends it, so a partition that
 can never reach its floor cannot stop every other tenant's writes.
+
+Error log and counters
+----------------------
+
+The PHY interface keeps each RD's DRAM address in its expected-read FIFO beside the read tag, and the decoder passes
+it on with the decoded line. ``qdc_ecc_log`` takes every decoded host read and fill, counts corrected and
+uncorrectable lines, and keeps the last corrected and the first uncorrectable line with device, syndrome and source.
+A read lost under a fatal PHY error is logged as uncorrectable with syndrome 0.
+
+``qdc_perf_counters`` holds five 48-bit counters per partition in flops: reads and writes at their AXI handshakes,
+DRAM time by the accounting unit's charge rule, ACTs from ``tc_issue``, and cycles spent capped. APB reads go through
+a registered 80-to-1 select. Reading a low half latches the high half of the same sample in one shared snapshot
+register.
