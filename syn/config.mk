@@ -18,8 +18,10 @@ export SDC_FILE = $(QDC_ROOT)/syn/constraints.sdc
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 # FSM extraction is skipped because fsm_extract recursed for over an hour on
-# the front end's control registers without finishing.
-export SYNTH_ARGS = -noabc -nofsm
+# the front end's control registers without finishing. SAT-based resource
+# sharing is skipped because it ran for over fifteen minutes on the whole
+# design without finishing.
+export SYNTH_ARGS = -noabc -nofsm -noshare
 # The 64-entry age and wait matrices unroll past slang's default limit of 4000.
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export ADDER_MAP_FILE =
