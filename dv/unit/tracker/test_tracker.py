@@ -65,11 +65,13 @@ def test_tracker():
     assert total > 0 and failed == 0, f"{failed} of {total} tracker tests failed"
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
-def test_tracker_known_issue(name):
-    total, failed = run(build(), rf"\.{name}$", f"results_{name}.xml")
-    assert total == 1 and failed == 0, KNOWN_ISSUES[name]
+if KNOWN_ISSUES:
+
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
+    def test_tracker_known_issue(name):
+        total, failed = run(build(), rf"\.{name}$", f"results_{name}.xml")
+        assert total == 1 and failed == 0, KNOWN_ISSUES[name]
 
 
 # MODEL SELF-CHECKS
