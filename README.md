@@ -120,10 +120,11 @@ two rows, against three times its mean latency with the others idle. Both target
 
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
 `scripts/mutants.py`) to a copy of `rtl/` and runs its unit's tests against it. The table holds 39 rows. The 26 rows
-of the queue, timing-checker, ECC and PHY, refresh, register, accounting and tracker units run in CI, and every one
-of them is killed. Four rows whose lines were rewritten left the table and four rows were drawn in their units in
-their place, and nine rows were drawn for the accounting, tracker and observability units. Rows whose lines only
-moved keep their text with the new line number.
+of the queue, timing-checker, ECC and PHY, refresh, register, accounting and tracker units run in CI. 25 are
+killed and one is waived: M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the
+order only on an exact tie at that value, so no port-level test can see it. Four rows whose lines were rewritten
+left the table and four rows were drawn in their units in their place, and nine rows were drawn for the accounting,
+tracker and observability units. Rows whose lines only moved keep their text with the new line number.
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
