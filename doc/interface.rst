@@ -307,6 +307,10 @@ offset     name              access fields
 0x114      ECC_CE_INFO       RO     [0] VALID, [2:1] SOURCE, [7:4] DEVICE, [31:16] SYNDROME
 0x118      ECC_UE_ADDR       RO     DRAM address of the first uncorrectable line
 0x11C      ECC_UE_INFO       RO     [0] VALID, [2:1] SOURCE, [3] OVERFLOW, [4] LOST, [31:16] SYNDROME
+0x120      SCRUB_CTRL        RW     [0] ENABLE
+0x124      SCRUB_INTERVAL    RW     [23:0] INTERVAL (cycles)
+0x128      SCRUB_POS         RW     [28:0] LINE, line address of the next scrub read
+0x12C      SCRUB_PASSES      RO     [15:0] walks wrapped to line 0, wrapping at 65,536
 0x200      PERF_CTRL         WO     [0] CLEAR, write 1 to clear every counter
 0x400+64p  PERF[p][c]        RO     counter c of partition p, low half at +8c, high half at +8c+4
 ========== ================= ====== ===============================================================
@@ -326,7 +330,7 @@ window to 128 cycles, and ACT_COST and PRE_COST to 8. Each PART_CFG resets to we
 0 and ACT limit 255.
 
 WO registers read as zero. Every register above 0x0FC resets to zero. Writes to RO registers and to counter
-words give PSLVERR, as do counter words with c above 4 and offsets 0x120 to 0x1FC, 0x204 to 0x3FC and from 0x800.
+words give PSLVERR, as do counter words with c above 5 and offsets 0x130 to 0x1FC, 0x204 to 0x3FC and from 0x800.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
 accounting-window boundary. A commit whose reserves add up to more than 60 is discarded and sets
@@ -426,9 +430,9 @@ Partition accounting
 
 Every command on the column and row lanes is charged to the partition of the request behind it. A RD or WR costs
 8 DRAM clocks, an ACT costs ACCT_COST.ACT_COST and a PRE that a request's row miss forces costs ACCT_COST.PRE_COST.
-A fill read is charged to the partition of the write it fills. Idle-timeout precharges, scrub reads and every
-command on the maintenance lane are charged to no partition. A partition's DRAM time over a stretch of cycles is the
-sum of its charges.
+A fill read is charged to the partition of the write it fills. Idle-timeout precharges, the commands of scrub reads
+and of the scrub write-back, and every command on the maintenance lane are charged to no partition. A partition's
+DRAM time over a stretch of cycles is the sum of its charges.
 
 Accounting runs in windows of ACCT_WINDOW.WINDOW_LEN cycles. The first window starts in the cycle after
 STATUS.INIT_DONE rises, and windows follow back to back. A partition's usage is its DRAM time since the start of the
@@ -517,7 +521,7 @@ SOURCE meaning
 ====== ==========================================
 0      host read
 1      fill read of a partial write
-2      scrub read, reserved, not issued yet
+2      scrub read, or fill read of a scrub write-back
 3      not used
 ====== ==========================================
 
@@ -575,8 +579,8 @@ count is cleared and reaches it again, and a saturated count never fires again. 
 Counters
 ~~~~~~~~
 
-Each partition has five 48-bit counters, which wrap at 2^48 and reset to zero. The events of one cycle are counted
-two cycles later.
+Each partition has five 48-bit counters, which wrap at 2^48, and a 16-bit maximum. All reset to zero. The events of
+one cycle are counted two cycles later.
 
 === =========== ============================================================================================
 c   name        adds
@@ -586,11 +590,13 @@ c   name        adds
 2   DRAM_TIME   the charge of every command on the column and row lanes for partition p (below)
 3   ACTS        1 for each ACT on a row lane charged to partition p
 4   CAPPED      1 for each cycle in which partition p is capped
+5   MAX_RD_LAT  nothing, but holds the largest number of cycles from the AR handshake to the R handshake of any
+                read with ARUSER = p, error reads included, saturating at 65,535
 === =========== ============================================================================================
 
 DRAM_TIME follows the charge rule of partition accounting. A RD or WR adds 8, an ACT adds ACT_COST, and a PRE
 forced by a request's row miss adds PRE_COST. An idle-timeout PRE adds nothing, and nothing on the maintenance lane
-is charged. Scrub RDs and the scrub write-back WR (write-queue entry 63) are not charged. The costs are taken from
+is charged. The commands of scrub reads and of the scrub write-back (write-queue entry 63) are not charged. The costs are taken from
 ACCT_COST at each accounting-window boundary, like the accounting unit's own copy. A fill RD is charged to the
 partition of the write it fills.
 
@@ -598,7 +604,37 @@ A counter is read in two halves. Reading the low half returns bits [31:0] and la
 sample. Reading any high half returns the value latched by the most recent low-half read, of any counter, in bits
 [15:0]. Software reads the low half and then the high half of one counter, with no other counter read between them,
 to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter. Events within two cycles of
-the clear may be counted or lost.
+the clear may be counted or lost. MAX_RD_LAT reads as a low half whose bits [15:0] hold the maximum, and its high
+half is zero.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+While SCRUB_CTRL.ENABLE is set and STATUS.INIT_DONE is set, the controller reads the line at SCRUB_POS.LINE and
+then adds one to SCRUB_POS.LINE. When a scrub read is due and LINE is at or past the capacity, 2^(12 + R + T)
+lines, the walk wraps to line 0 first and SCRUB_PASSES adds one. At most one scrub read and its write-back are in
+progress at a time. The next scrub read is requested INTERVAL cycles after the previous one's result was decoded, or
+after its write-back was installed when it has one, so INTERVAL 0 scrubs back to back. Writing SCRUB_POS sets the
+line of the next scrub read and leaves one already requested to complete. SCRUB_POS and SCRUB_PASSES reset to zero.
+
+A scrub read has no partition. It is never charged, counted or held by a partition's limits, and it has the lowest
+priority: its column command is picked only in a cycle in which no host read or fill can be picked, and its ACT or
+PRE only when no request of a partition has a row command to pick. Under saturating traffic the walk can therefore
+stop. In every other way a scrub read is a read. It goes through the address map and waits for refresh, row-hammer
+mitigation and every timing rule.
+
+The result of a scrub read is logged with SOURCE 2 and counted like any read, and an uncorrectable one raises
+INT_STATUS.UE. An uncorrectable line is left as it is. A corrected line is written back by a write of the line with
+an all-zero byte mask, which the controller installs in write-queue entry 63 in a cycle without a host install.
+Under the queue rules it merges into a mergeable entry of the line if there is one, since that entry's own fill
+rewrites the line corrected, and otherwise entry 63 takes it. Like any partial write, entry 63 is filled and then
+written, and host writes to the line merge into it meanwhile, so the WR carries the corrected line under every host
+byte written since. A host write is therefore never overwritten by old data. The fill of entry 63 is logged with
+SOURCE 2 as well, so a scrubbed single-device error normally adds two to ECC_CE_COUNT. If that fill is
+uncorrectable, entry 63 is written poisoned like any fill and INT_STATUS.POISONED_FILL is set.
+
+After a fatal PHY error no scrub read is requested, and a scrub read or write-back in progress ends as any read or
+write does.
 
 Enable and bring-up
 -------------------
@@ -623,8 +659,3 @@ abandoned. A write already handed to the core completes there and its answer is 
 their values, and AXI traffic goes on. The first access after either reset ends completes normally, and no access
 is ever replayed or invented by a reset.
 
-Limits of this release
-----------------------
-
-Patrol scrub is not built, so no scrub read or write-back is issued, and SOURCE 2 never appears in the error log.
-The maximum read latency per partition is not counted.

@@ -52,6 +52,22 @@ package qdc_obs_pkg;
     qdc_dram_addr_t         ue_addr;
   } qdc_log_t;
 
+  // PATROL SCRUB
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
+  localparam int unsigned SCRUB_PASSES_W = 16;
+
+  typedef struct packed {
+    logic                        enable;
+    logic [SCRUB_INTERVAL_W-1:0] interval;
+    logic                        pos_write;  // one-cycle pulse
+    logic [LINE_ADDR_W-1:0]      pos;
+  } qdc_scrub_cfg_t;
+
+  typedef struct packed {
+    logic [LINE_ADDR_W-1:0]    pos;
+    logic [SCRUB_PASSES_W-1:0] passes;
+  } qdc_scrub_status_t;
+
   // COUNTERS
   localparam int unsigned PERF_W = 48;
   localparam int unsigned NUM_PERF = 5;
