@@ -1,32 +1,24 @@
 import os
+import sys
 from pathlib import Path
 
-import cocotb_tools.runner
-import pytest
-from cocotb_tools.runner import get_results, get_runner
-
 HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve() / "unit_timing"
+sys.path.insert(0, str(HERE.parent))
 
-SOURCES = [
-    RTL / "qdc_pkg.sv",
-    RTL / "qdc_tc_pkg.sv",
-    RTL / "qdc_slot_timer.sv",
-    RTL / "qdc_bank_machine.sv",
-    RTL / "qdc_rank_timer.sv",
-    RTL / "qdc_bus_timer.sv",
-    RTL / "qdc_timing_checker.sv",
-    RTL / "checkers" / "qdc_timing_checker_checker.sv",
-    RTL / "checkers" / "qdc_timing_checker_bind.sv",
-    HERE / "qdc_timing_tb.sv",
-]
+from unit_bench import RTL, UnitBench, known_issue_test, passing_filter, require  # noqa: E402
 
-TOP = "qdc_timing_tb"
-
-# Two compile jobs, so that several mutant builds can share the machine.
-cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+BENCH = UnitBench(
+    top="qdc_timing_tb",
+    test_module="timing_tests",
+    test_dir=HERE,
+    sources=require([RTL / name for name in ("qdc_pkg.sv", "qdc_tc_pkg.sv", "qdc_slot_timer.sv",
+                                              "qdc_bank_machine.sv", "qdc_rank_timer.sv", "qdc_bus_timer.sv",
+                                              "qdc_timing_checker.sv",
+                                              "checkers/qdc_timing_checker_checker.sv",
+                                              "checkers/qdc_timing_checker_bind.sv")], "the timing checker")
+    + [HERE / "qdc_timing_tb.sv"],
+    build_name="unit_timing",
+)
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
@@ -40,46 +32,8 @@ KNOWN_ISSUES = {
 }
 
 
-def build():
-    runner = get_runner("verilator")
-    runner.build(
-        sources=SOURCES,
-        hdl_toplevel=TOP,
-        build_dir=BUILD,
-        # further submodules of the timing checker are found by file name in the RTL folder
-        build_args=["-y", str(RTL), "--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"],
-        timescale=("1ns", "1ps"),
-    )
-    return runner
-
-
-def run(runner, test_filter, results_name):
-    results = runner.test(
-        hdl_toplevel=TOP,
-        test_module="timing_tests",
-        test_dir=HERE,
-        build_dir=BUILD,
-        results_xml=str(BUILD / results_name),
-        seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
-        test_filter=test_filter,
-    )
-    return get_results(results)
-
-
 def test_timing():
-    known = "|".join(KNOWN_ISSUES) or "^$"
-    total, failed = run(build(), os.environ.get("TIMING_TEST_FILTER", rf"^(?!.*\.(?:{known})$)"), "results.xml")
-    assert total > 0 and failed == 0, f"{failed} of {total} timing checker tests failed"
+    BENCH.check(os.environ.get("TIMING_TEST_FILTER", passing_filter(KNOWN_ISSUES)), "timing checker tests")
 
 
-@pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-@pytest.mark.parametrize("name", sorted(KNOWN_ISSUES))
-def test_timing_known_issue(name):
-    total, failed = run(build(), rf"\.{name}$", f"results_{name}.xml")
-    assert total == 1 and failed == 0, KNOWN_ISSUES[name]
-
-
-if __name__ == "__main__":
-    test_timing()
+test_timing_known_issue = known_issue_test(KNOWN_ISSUES, lambda name: BENCH)

@@ -1,0 +1,85 @@
+import os
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+REPO = Path(__file__).resolve().parents[2]
+RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
+BUILD_ROOT = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve()
+
+# Submodules are found by file name in the RTL folder. Two compile jobs let several mutant builds share the machine.
+VERILATOR_ARGS = ["-y", str(RTL), "--assert", "--x-assign", "unique", "--x-initial", "unique",
+                  "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"]
+
+
+def checkers(pattern):
+    """Checker modules of the RTL matching pattern, then their binds."""
+    found = sorted((RTL / "checkers").glob(pattern))
+    binds = [path for path in found if path.name.endswith("_bind.sv")]
+    return [path for path in found if path not in binds] + binds
+
+
+def require(paths, what):
+    missing = [str(path) for path in paths if not path.exists()]
+    if missing or not paths:
+        pytest.fail(f"{what} cannot be tested, sources missing: {missing or 'all'}")
+    return paths
+
+
+def passing_filter(known, extra=""):
+    """Every test of the module but the known issues."""
+    return rf"^(?!.*\.(?:{'|'.join(known) or '^$'})$){extra}"
+
+
+@dataclass
+class UnitBench:
+    top: str
+    test_module: str
+    test_dir: Path
+    sources: list
+    build_name: str
+    random_seed: int = 7
+    parameters: dict = field(default_factory=dict)
+    extra_env: dict = field(default_factory=dict)
+
+    @property
+    def build_dir(self):
+        return BUILD_ROOT / self.build_name
+
+    def run(self, test_filter, results_name):
+        runner = get_runner("verilator")
+        runner.build(sources=self.sources, hdl_toplevel=self.top, build_dir=self.build_dir,
+                     parameters=self.parameters, build_args=VERILATOR_ARGS, timescale=("1ns", "1ps"))
+        results = runner.test(
+            hdl_toplevel=self.top,
+            test_module=self.test_module,
+            test_dir=self.test_dir,
+            build_dir=self.build_dir,
+            results_xml=str(self.build_dir / results_name),
+            seed=1,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.random_seed}"],
+            extra_env=self.extra_env,
+            test_filter=test_filter,
+        )
+        return get_results(results)
+
+    def check(self, test_filter, what, results_name="results.xml"):
+        total, failed = self.run(test_filter, results_name)
+        assert total > 0 and failed == 0, f"{failed} of {total} {what} failed"
+
+
+def known_issue_test(known, bench_of):
+    """The expected-failure test of a runner's known issues, or None when it has none, so that pytest shows no
+    skipped test."""
+    if not known:
+        return None
+
+    @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
+    @pytest.mark.parametrize("name", sorted(known))
+    def test_known_issue(name):
+        total, failed = bench_of(name).run(rf"\.{name}$", f"results_{name}.xml")
+        assert total == 1 and failed == 0, known[name]
+
+    return test_known_issue
