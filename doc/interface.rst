@@ -235,24 +235,26 @@ AxLEN not 0, AxSIZE not 6, AxBURST WRAP,        SLVERR. A write takes AxLEN + 1 
 address not 64-byte aligned                     A read gives AxLEN + 1 R beats, RLAST on the last. No
                                                 memory access.
 address out of range                            DECERR with the same beat counts. No memory access.
-uncorrectable host read                         SLVERR, with the data as read
+uncorrectable host read                         SLVERR, with the data as read, uncorrected
 uncorrectable read-modify-write fill            the line is written poisoned, and later reads of it give
                                                 SLVERR until one write, or writes merged into one queue
                                                 entry, cover every byte of the line. Partial writes that
                                                 land in separate entries leave it poisoned.
-                                                INT_STATUS.POISONED_FILL is set.
-fatal PHY error                                 STATUS.PHY_FATAL and INT_STATUS.PHY_FATAL set until core
-                                                reset. No further command is issued. Every R beat from then
-                                                on carries SLVERR. Reads in flight complete, and so does
-                                                every read without an issued RD, every read waiting on a
-                                                write entry and every read accepted later, in AR order
-                                                per ID. Writes
-                                                not yet written to the DRAM are lost, and their queue
-                                                entries are freed without a WR, so the ready bits keep
-                                                working. A write accepted after the error, or waiting at
-                                                the head of the write channel when it occurs, completes
-                                                with SLVERR and takes no queue entry. Fills cut short by
-                                                the error do not set INT_STATUS.POISONED_FILL.
+                                                INT_STATUS.POISONED_FILL is set. A fill whose entry was
+                                                covered by host bytes before it returned poisons nothing
+                                                and does not set POISONED_FILL.
+fatal PHY error                                 STATUS.PHY_FATAL set until core reset, and
+                                                INT_STATUS.PHY_FATAL set. No further command is issued.
+                                                Every R beat from then on carries SLVERR. Reads in flight
+                                                complete, and so does every read without an issued RD,
+                                                every read waiting on a write entry and every read
+                                                accepted later, in AR order per ID. Writes not yet
+                                                written to the DRAM are lost, and their queue entries are
+                                                freed without a WR, so the ready bits keep working. A
+                                                write accepted after the error, or waiting at the head of
+                                                the write channel when it occurs, completes with SLVERR
+                                                and takes no queue entry. Fills cut short by the error do
+                                                not set INT_STATUS.POISONED_FILL.
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
 CTRL.ENABLE is set, CL or CWL out of range,
