@@ -92,6 +92,16 @@ TESTS = {
         "test_act_burst_after_refresh",
         "test_phy_fatal_with_write_queue_full",
     ],
+    "test_ecc": [
+        "test_ecc_single_device_log",
+        "test_ecc_scrub_device_failure",
+        "test_ecc_uncorrectable_log",
+        "test_ecc_poison_rules",
+        "test_ecc_interrupt_enables",
+        "test_ecc_clear_meets_event",
+        "test_ecc_threshold_and_log_clear",
+        "test_ecc_core_reset_clears_log",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
@@ -112,6 +122,7 @@ KNOWN_ISSUES = {
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
+    "test_ecc_scrub_device_failure": "patrol scrub not on this branch",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
