@@ -225,6 +225,28 @@ async def test_ecc_scrub_device_failure(dut):
             assert read.data == data
             reads = checks.take(SOURCE_HOST, key=key, count=1)
             assert not reads[0].result.ce, f"{what}: the line still needs correction after the scrub"
+
+    # An uncorrectable line is logged with SOURCE 2 and left as it is
+    line = test_line(config, 20, 0x0300)
+    data = rng.randbytes(64)
+    damage = {device: stuck_value(rng, clean_slice(data, device), 0) for device in (2, 9)}
+    key = plant(env, line, data, damage)
+    stored = env.device.stored_burst(key)
+    assert ecc_ref.decode_burst(stored).ue
+    checks.take(SOURCE_SCRUB)
+    since = env.cycle
+    await env.reg_write(REG_SCRUB_POS, line)
+    await env.reg_write(REG_SCRUB_CTRL, 1)
+    await checks.wait_until(lambda: checks.recorder.reads_of(key, since), 4000, f"scrub read of {key}")
+    await env.reg_write(REG_SCRUB_CTRL, 0)
+    await env.cycles(300)
+    reads = checks.take(SOURCE_SCRUB, fill=False)
+    assert len([read for read in reads if read.key == key]) == 1, "an uncorrectable scrub read was read again"
+    assert not checks.recorder.writes_of(key, since), "an uncorrectable scrubbed line was written"
+    assert env.device.stored_burst(key) == stored
+    await checks.check(UE_PARTS + CE_PARTS, "uncorrectable scrub read")
+    assert checks.model.int_status == INT_UE
+
     assert await env.reg_read(REG_SCRUB_PASSES) == 0
     await checks.check(what="end of test")
     await env.drain()
@@ -332,6 +354,25 @@ async def test_ecc_poison_rules(dut):
     await checks.check(UE_PARTS, "partial writes in separate entries")
     read = await read_line(env, line, rid=2, resp={RESP_SLVERR})
     checks.take(SOURCE_HOST, key=key, count=1)
+
+    # One full-line write clears the poison without a fill
+    since = env.cycle
+    full = env.write(line_addr(line), rng.randbytes(64), wid=1)
+    await env.wait([full], limit=READ_LIMIT)
+    await checks.wait_for_write(key, since)
+    checks.take(SOURCE_FILL, key=key, count=0)
+    assert_clean(env, key, full.data, "after a full-line write")
+    read = await read_line(env, line, rid=2)
+    assert read.responses == [RESP_OKAY] and read.data == full.data
+    checks.take(SOURCE_HOST, key=key, count=1)
+    await checks.check(UE_PARTS, "full-line write")
+
+    # Poisoned again by a fill
+    break_two_devices(env, rng, key, full.data, (0, 4))
+    await partial_write(env, checks, line, key, rng, wid=1)
+    checks.take(SOURCE_FILL, key=key, count=1)
+    assert_poisoned(env, key, "after the second poisoning fill")
+    heal(env, key)
 
     # Two partial writes merged into one entry that cover the line write it clean
     await checks.clear_status(INT_UE | INT_POISONED_FILL)
