@@ -125,10 +125,13 @@ class ReadRecorder:
         device._issue_read = issue
         device._column = column
 
-    def new_reads(self):
-        """Reads issued since the last call, each with its reference decode."""
-        reads = self.reads[self.taken :]
-        self.taken = len(self.reads)
+    def new_reads(self, until=None):
+        """Reads issued since the last call, or those issued before cycle until, each with its reference decode."""
+        end = len(self.reads)
+        if until is not None:
+            end = next((index for index in range(self.taken, end) if self.reads[index].cycle >= until), end)
+        reads = self.reads[self.taken : end]
+        self.taken = end
         for read in reads:
             if read.burst is not None:
                 read.result = ecc_ref.decode_burst(read.burst)
@@ -252,12 +255,12 @@ class EccChecks:
         self.model = LogModel(int_enable=0xF)
         self.irq = IrqMonitor(env)
 
-    def take(self, source, key=None, count=None, fill=None):
-        """Feeds the reads issued since the last take to the model as reads of one source.
+    def take(self, source, key=None, count=None, fill=None, until=None):
+        """Feeds the reads issued since the last take, or before cycle until, to the model as reads of one source.
 
         With key, every one of them must be a read of that line, and with count, there must be that many.
         """
-        reads = self.recorder.new_reads()
+        reads = self.recorder.new_reads(until)
         if key is not None:
             stray = [read for read in reads if read.key != key]
             assert not stray, f"reads of other lines {[read.key for read in stray]} where only {key} was expected"

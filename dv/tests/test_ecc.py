@@ -165,11 +165,18 @@ async def test_ecc_single_device_log(dut):
             seen = await checks.check(CE_PARTS + ("ue_count",), f"{what} host read")
             assert line_of_log_address(seen["ce_addr"], config) == line, f"{what}: hash not undone to the line"
 
-            # Read-modify-write fill, then the merged line in the DRAM and read back
-            write, _ = await partial_write(env, checks, line, key, rng, wid=index % 16)
+            # Read-modify-write fill with a read behind it, then the merged line in the DRAM and read back
+            since = env.cycle
+            write = env.write(line_addr(line), rng.randbytes(64), strb=rng.randrange(1, STRB_ALL), wid=index % 16)
+            await env.wait([write], limit=READ_LIMIT)
+            behind = env.read(line_addr(line), rid=index % 16)
+            wr_cycle = await checks.wait_for_write(key, since)
+            await env.wait([behind], limit=READ_LIMIT)
             merged = merge(data, write.data, write.strb)
-            result = checks.take(SOURCE_FILL, key=key, count=1)[0].result
+            assert behind.responses == [RESP_OKAY] and behind.data == merged, f"{what}: read behind the fill"
+            result = checks.take(SOURCE_FILL, key=key, count=1, until=wr_cycle)[0].result
             assert result.ce and result.device == device, f"{what}: reference decode of the fill {result}"
+            checks.take(SOURCE_HOST, key=key)
             await checks.check(CE_PARTS + ("ue_count",), f"{what} fill")
             assert_clean(env, key, merged, f"{what} after the fill's WR")
             env.device.clear_corruptions()
@@ -179,6 +186,7 @@ async def test_ecc_single_device_log(dut):
     await checks.check(what="end of test")
     await checks.check_irq("end of test")
     await env.drain()
+    cocotb.log.info("%d reads classified over %d cycles", len(checks.model.events), env.cycle)
 
 
 @cocotb.test()
