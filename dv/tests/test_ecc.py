@@ -41,6 +41,7 @@ from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm, merge
 SEED = int(os.environ.get("QDC_SEED", "1"))
 READ_LIMIT = 2000
 SCRUB_INTERVAL = 32
+SCRUB_AHEAD = 64  # lines the walk may pass while the write-back waits for its WR
 SWEEP_LEADS = 40
 SWEEP_FINE_TRIALS = 36
 
@@ -66,7 +67,7 @@ def line_addr(line):
     return line << 6
 
 
-def test_line(config, index, row_base):
+def own_line(config, index, row_base):
     """A line of its own bank and row for loop step index."""
     return config.encode(index & 1, (3 * index) % 8, index % 4, row_base + 0x0123 * index, (7 * index + 3) % 128)
 
@@ -113,7 +114,7 @@ def assert_poisoned(env, key, what):
     stored = env.device.stored_burst(key)
     for index, word in enumerate(ecc_ref.codewords_from_slices(ecc_ref.device_slices(stored))):
         s1, s2 = ecc_ref.syndromes(word)
-        assert s1 == 0 and s2 != 0, f"{what}: codeword {index} of the stored line is not poisoned (S1 {s1:#x}, S2 {s2:#x})"
+        assert s1 == 0 and s2 != 0, f"{what}: codeword {index} is not poisoned (S1 {s1:#x}, S2 {s2:#x})"
 
 
 def assert_clean(env, key, data, what):
@@ -148,7 +149,7 @@ async def test_ecc_single_device_log(dut):
         for mode in ("stuck", "random"):
             index = 2 * device + (mode == "random")
             what = f"device {device} {mode}"
-            line = test_line(config, index, 0x0100)
+            line = own_line(config, index, 0x0100)
             data = rng.randbytes(64)
             key = plant(env, line, data)
 
@@ -199,7 +200,7 @@ async def test_ecc_scrub_device_failure(dut):
         for mode in ("stuck", "random"):
             index = 2 * device + (mode == "random")
             what = f"scrub, device {device} {mode}"
-            line = test_line(config, index, 0x0300)
+            line = own_line(config, index, 0x0300)
             data = rng.randbytes(64)
             clean = clean_slice(data, device)
             broken = stuck_value(rng, clean, 0) if mode == "stuck" else clean ^ rng.randrange(1, 1 << 64)
@@ -226,7 +227,7 @@ async def test_ecc_scrub_device_failure(dut):
             assert line_of_log_address(seen["ce_addr"], config) == line, f"{what}: hash not undone to the line"
             assert_clean(env, key, data, f"{what} after the write-back")
             position = await env.reg_read(REG_SCRUB_POS)
-            assert line < position <= line + 8, f"{what}: SCRUB_POS {position:#x} after scrubbing line {line:#x}"
+            assert line < position <= line + SCRUB_AHEAD, f"{what}: SCRUB_POS {position:#x} after line {line:#x}"
 
             # The corrected line reads back clean
             read = await read_line(env, line, rid=1)
@@ -235,12 +236,14 @@ async def test_ecc_scrub_device_failure(dut):
             assert not reads[0].result.ce, f"{what}: the line still needs correction after the scrub"
 
     # An uncorrectable line is logged with SOURCE 2 and left as it is
-    line = test_line(config, 20, 0x0300)
+    line = own_line(config, 20, 0x0300)
     data = rng.randbytes(64)
-    damage = {device: stuck_value(rng, clean_slice(data, device), 0) for device in (2, 9)}
-    key = plant(env, line, data, damage)
-    stored = env.device.stored_burst(key)
-    assert ecc_ref.decode_burst(stored).ue
+    while True:
+        damage = {device: stuck_value(rng, clean_slice(data, device), 0) for device in (2, 9)}
+        key = plant(env, line, data, damage)
+        stored = env.device.stored_burst(key)
+        if ecc_ref.decode_burst(stored).ue:
+            break
     checks.take(SOURCE_SCRUB)
     since = env.cycle
     await env.reg_write(REG_SCRUB_POS, line)
@@ -272,7 +275,7 @@ async def test_ecc_uncorrectable_log(dut):
     lines = []
     for index, (pair, keep, mode) in enumerate(cases):
         what = f"devices {pair} {mode}"
-        line = test_line(config, index, 0x0500)
+        line = own_line(config, index, 0x0500)
         lines.append(line)
         data = rng.randbytes(64)
         key = plant(env, line, data)
@@ -295,7 +298,7 @@ async def test_ecc_uncorrectable_log(dut):
     await checks.check_irq("after host reads")
 
     # An uncorrectable fill while the log holds the first host read
-    line = test_line(config, 8, 0x0500)
+    line = own_line(config, 8, 0x0500)
     data = rng.randbytes(64)
     key = plant(env, line, data)
     break_two_devices(env, rng, key, data, (4, 6), 1)
@@ -327,7 +330,7 @@ async def test_ecc_poison_rules(dut):
     env, checks = await start(dut)
     rng = random.Random(SEED + 130)
     config = env.config
-    line = test_line(config, 3, 0x0700)
+    line = own_line(config, 3, 0x0700)
     data = rng.randbytes(64)
     key = plant(env, line, data)
     break_two_devices(env, rng, key, data, (1, 5))
@@ -426,14 +429,14 @@ async def test_ecc_interrupt_enables(dut):
     config = env.config
     await checks.set_enable(0)
 
-    ue_line = test_line(config, 1, 0x0900)
+    ue_line = own_line(config, 1, 0x0900)
     ue_data = rng.randbytes(64)
     ue_key = plant(env, ue_line, ue_data)
-    ce_line = test_line(config, 2, 0x0900)
+    ce_line = own_line(config, 2, 0x0900)
     ce_data = rng.randbytes(64)
     ce_key = plant(env, ce_line, ce_data)
     env.device.corrupt(7, "random", address=ce_key)
-    fill_line = test_line(config, 3, 0x0900)
+    fill_line = own_line(config, 3, 0x0900)
     fill_data = rng.randbytes(64)
     fill_key = plant(env, fill_line, fill_data)
     await checks.set_threshold(2)
@@ -510,7 +513,7 @@ async def test_ecc_clear_meets_event(dut):
     env, checks = await start(dut)
     rng = random.Random(SEED + 150)
     config = env.config
-    line = test_line(config, 5, 0x0B00)
+    line = own_line(config, 5, 0x0B00)
     data = rng.randbytes(64)
     key = plant(env, line, data)
     break_two_devices(env, rng, key, data, (4, 8))
@@ -582,11 +585,11 @@ async def test_ecc_threshold_and_log_clear(dut):
     env, checks = await start(dut)
     rng = random.Random(SEED + 160)
     config = env.config
-    ce_line = test_line(config, 6, 0x0D00)
+    ce_line = own_line(config, 6, 0x0D00)
     ce_data = rng.randbytes(64)
     ce_key = plant(env, ce_line, ce_data)
     env.device.corrupt(3, "random", address=ce_key)
-    ue_line = test_line(config, 7, 0x0D00)
+    ue_line = own_line(config, 7, 0x0D00)
     ue_data = rng.randbytes(64)
     ue_key = plant(env, ue_line, ue_data)
 
@@ -641,11 +644,11 @@ async def test_ecc_core_reset_clears_log(dut):
     env, checks = await start(dut)
     rng = random.Random(SEED + 170)
     config = env.config
-    ce_line = test_line(config, 8, 0x0F00)
+    ce_line = own_line(config, 8, 0x0F00)
     ce_data = rng.randbytes(64)
     ce_key = plant(env, ce_line, ce_data)
     env.device.corrupt(0, "stuck", value=stuck_value(rng, clean_slice(ce_data, 0), 0), address=ce_key)
-    ue_line = test_line(config, 9, 0x0F00)
+    ue_line = own_line(config, 9, 0x0F00)
     ue_data = rng.randbytes(64)
     ue_key = plant(env, ue_line, ue_data)
     break_two_devices(env, rng, ue_key, ue_data, (7, 9))
@@ -659,7 +662,7 @@ async def test_ecc_core_reset_clears_log(dut):
 
     # A read lost to a fatal PHY error
     env.device.drop_read(0)
-    lost_line = test_line(config, 10, 0x0F00)
+    lost_line = own_line(config, 10, 0x0F00)
     await read_line(env, lost_line, rid=2, resp={RESP_SLVERR})
     env.device.stop_refresh()
     checks.take(SOURCE_HOST, key=config.decode(lost_line), count=1)
