@@ -488,19 +488,21 @@ async def test_ecc_interrupt_enables(dut):
         await checks.check_irq(f"{name} cleared")
         assert value_of(dut.irq) == 0
 
-    # PHY_FATAL, with a read lost to it logged as uncorrectable
+    # PHY_FATAL, with a fill lost to it logged as uncorrectable without poisoning its line
     await checks.clear_log(CLEAR_ALL)
     await checks.set_enable(INT_CE_THRESHOLD | INT_POISONED_FILL)
     mark = env.cycle
     env.device.drop_read(0)
-    lost = env.read(line_addr(ue_line), rid=7, resp={RESP_SLVERR})
-    await env.wait([lost], limit=READ_LIMIT)
+    write = env.write(line_addr(fill_line), rng.randbytes(64), strb=0xFF00, wid=3)
+    await env.wait([write], limit=READ_LIMIT)
+    behind = env.read(line_addr(fill_line), rid=7, resp={RESP_SLVERR})
+    await env.wait([behind], limit=READ_LIMIT)
     env.device.stop_refresh()
-    reads = checks.take(SOURCE_HOST, key=ue_key, count=1)
+    reads = checks.take(SOURCE_FILL, key=fill_key, count=1)
     assert reads[0].burst is None
     await env.cycles(20)
     checks.model.int_status |= INT_PHY_FATAL
-    await checks.check(UE_PARTS, "read lost to a fatal PHY error")
+    await checks.check(UE_PARTS, "fill lost to a fatal PHY error")
     assert await env.reg_read(REG_STATUS) & STATUS_PHY_FATAL
     assert not checks.irq.high_since(mark), "irq high with PHY_FATAL and UE disabled"
     await checks.set_enable(INT_PHY_FATAL)
