@@ -271,7 +271,13 @@ async def test_ecc_uncorrectable_log(dut):
     env, checks = await start(dut)
     rng = random.Random(SEED + 120)
     config = env.config
-    cases = [((0, 1), 0, "stuck"), ((3, 8), 2, "stuck"), ((8, 9), 5, "stuck"), ((2, 7), 0, "random")]
+    cases = [
+        ((0, 1), 0, "stuck"),
+        ((3, 8), 2, "stuck"),
+        ((8, 9), 5, "stuck"),
+        ((2, 7), 0, "random"),
+        ((6, 0), 1, "split"),
+    ]
     lines = []
     for index, (pair, keep, mode) in enumerate(cases):
         what = f"devices {pair} {mode}"
@@ -281,6 +287,13 @@ async def test_ecc_uncorrectable_log(dut):
         key = plant(env, line, data)
         if mode == "stuck":
             break_two_devices(env, rng, key, data, pair, keep)
+        elif mode == "split":
+            # Each codeword is correctable alone, but two of them correct different devices. The log is cleared
+            # first so that this line's SYNDROME is logged.
+            await checks.clear_log(CLEAR_UE_LOG)
+            for device, codeword in zip(pair, (keep, keep + 3)):
+                value = clean_slice(data, device) ^ rng.randrange(1, 256) << (8 * codeword)
+                env.device.corrupt(device, "stuck", value=value, address=key)
         else:
             for device in pair:
                 env.device.corrupt(device, "random", address=key)
@@ -291,10 +304,9 @@ async def test_ecc_uncorrectable_log(dut):
         assert taken.result.ue, f"{what}: reference decode {taken.result}"
         assert read.responses == [RESP_SLVERR], f"{what}: R {read.responses}"
         assert read.data == ecc_ref.line_of_burst(taken.burst), f"{what}: SLVERR data is not the line as read"
-        await checks.check(UE_PARTS + ("ce_count",), what)
+        seen = await checks.check(UE_PARTS + ("ce_count",), what)
+        assert line_of_log_address(seen["ue_addr"], config) == lines[0 if mode != "split" else index]
         env.device.clear_corruptions()
-    seen = await checks.read_log(("ue_addr",))
-    assert line_of_log_address(seen["ue_addr"], config) == lines[0]
     await checks.check_irq("after host reads")
 
     # An uncorrectable fill while the log holds the first host read
