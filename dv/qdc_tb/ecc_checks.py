@@ -144,7 +144,6 @@ class ReadRecorder:
         return [read for read in self.reads if read.key == key and read.cycle >= since_cycle]
 
 
-
 # LOG MODEL
 
 
