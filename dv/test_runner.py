@@ -95,6 +95,7 @@ TESTS = {
     "test_ecc": [
         "test_ecc_single_device_log",
         "test_ecc_scrub_device_failure",
+        "test_ecc_scrub_meets_host_writes",
         "test_ecc_uncorrectable_log",
         "test_ecc_poison_rules",
         "test_ecc_interrupt_enables",
@@ -123,6 +124,7 @@ KNOWN_ISSUES = {
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
     "test_ecc_scrub_device_failure": "patrol scrub not on this branch",
+    "test_ecc_scrub_meets_host_writes": "patrol scrub not on this branch",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -42,6 +42,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 READ_LIMIT = 2000
 SCRUB_INTERVAL = 32
 SCRUB_AHEAD = 64  # lines the walk may pass while the write-back waits for its WR
+SCRUB_WRITE_TRIALS = 8
 SWEEP_LEADS = 40
 SWEEP_FINE_TRIALS = 36
 
@@ -260,6 +261,49 @@ async def test_ecc_scrub_device_failure(dut):
 
     assert await env.reg_read(REG_SCRUB_PASSES) == 0
     await checks.check(what="end of test")
+    await env.drain()
+
+
+@cocotb.test()
+async def test_ecc_scrub_meets_host_writes(dut):
+    env, checks = await start(dut)
+    rng = random.Random(SEED + 180)
+    config = env.config
+    await env.reg_write(REG_SCRUB_INTERVAL, SCRUB_INTERVAL)
+    for trial in range(SCRUB_WRITE_TRIALS):
+        what = f"scrub beside host writes, trial {trial}"
+        line = own_line(config, trial, 0x1100)
+        data = rng.randbytes(64)
+        device = (3 * trial) % 10
+        key = plant(env, line, data, {device: clean_slice(data, device) ^ rng.randrange(1, 1 << 64)})
+
+        # Partial host writes land around the scrub read and its write-back, at an offset that moves per trial
+        since = env.cycle
+        await env.reg_write(REG_SCRUB_POS, line)
+        await env.reg_write(REG_SCRUB_CTRL, 1)
+        await env.cycles(3 * trial)
+        writes = []
+        for _ in range(4):
+            strb = rng.randrange(1, STRB_ALL)
+            writes.append(env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=trial))
+            await env.cycles(rng.randrange(2, 12))
+        await env.wait(writes, limit=READ_LIMIT)
+        await checks.wait_until(lambda: checks.recorder.reads_of(key, since), 4000, f"{what}: a read of the line")
+        await env.reg_write(REG_SCRUB_CTRL, 0)
+
+        # The DRAM ends with every host byte over the corrected line, and nothing stale lands later
+        newest = ecc_ref.encode_line(env.tlm.newest(line))
+        await checks.wait_until(lambda: env.device.stored_burst(key) == newest, 4000, f"{what}: the newest line")
+        await env.cycles(400)
+        assert env.device.stored_burst(key) == newest, f"{what}: the line was overwritten after its newest write"
+        read = await read_line(env, line, rid=trial)
+        assert read.data == env.tlm.newest(line)
+
+        # Every read of the line before its first WR needed correction
+        checks.take(SOURCE_SCRUB)
+        cocotb.log.info("%s: %d reads and %d WRs of the line", what, len(checks.recorder.reads_of(key, since)),
+                        len(checks.recorder.writes_of(key, since)))
+        await checks.check(("ce_count", "ue_count", "int_status"), what)
     await env.drain()
 
 
