@@ -259,6 +259,32 @@ async def test_ecc_scrub_device_failure(dut):
     await checks.check(UE_PARTS + CE_PARTS, "uncorrectable scrub read")
     assert checks.model.int_status == INT_UE
 
+    # A write-back whose fill turns out uncorrectable writes the line poisoned. The damage grows from one device
+    # to two between the scrub read and the fill of entry 63.
+    await checks.clear_log(CLEAR_UE_LOG)
+    line = own_line(config, 21, 0x0300)
+    data = rng.randbytes(64)
+    key = plant(env, line, data)
+    env.device.corrupt(4, "random", address=key)
+    checks.take(SOURCE_SCRUB)
+    since = env.cycle
+    await env.reg_write(REG_SCRUB_POS, line)
+    await env.reg_write(REG_SCRUB_CTRL, 1)
+    await checks.wait_until(lambda: checks.recorder.reads_of(key, since), 4000, f"scrub read of {key}")
+    break_two_devices(env, rng, key, data, (4, 7))
+    await checks.wait_for_write(key, since, limit=4000)
+    await env.reg_write(REG_SCRUB_CTRL, 0)
+    await env.cycles(300)
+    heal(env, key)
+    reads = checks.take(SOURCE_SCRUB)
+    own = [read for read in reads if read.key == key]
+    assert len(own) == 2 and own[0].result.ce and own[1].result.ue, f"scrub and fill reads {own}"
+    checks.model.int_status |= INT_POISONED_FILL
+    assert_poisoned(env, key, "after an uncorrectable write-back fill")
+    await checks.check(UE_PARTS + CE_PARTS, "uncorrectable write-back fill")
+    await read_line(env, line, rid=1, resp={RESP_SLVERR})
+    checks.take(SOURCE_HOST, key=key, count=1)
+
     assert await env.reg_read(REG_SCRUB_PASSES) == 0
     await checks.check(what="end of test")
     await env.drain()
