@@ -76,7 +76,7 @@ test_refresh: ``test_row_hits_until_refresh_urgent``                     DR-9
 test_refresh: ``test_act_burst_after_refresh``                           DR-13
 test_refresh: ``test_phy_fatal_with_write_queue_full``                   the fatal error with a full write queue, 200 requests after it
 test_ecc: ``test_ecc_single_device_log``                                 each device stuck and random on a host read and a fill, CE log and address
-test_ecc: ``test_ecc_scrub_device_failure``                              each device damaged in the DRAM, scrubbed, logged with SOURCE 2, written back; uncorrectable scrub and write-back fill
+test_ecc: ``test_ecc_scrub_device_failure``                              each damaged device scrubbed and written back, uncorrectable scrub reads and write-back fills
 test_ecc: ``test_ecc_scrub_meets_host_writes``                           partial host writes around a scrub write-back, no stale data lands
 test_ecc: ``test_ecc_uncorrectable_log``                                 SLVERR data as read, UE count, first entry kept, OVERFLOW, UE_LOG clear
 test_ecc: ``test_ecc_poison_rules``                                      a read waiting on a poisoning fill, separate and merged partial writes
