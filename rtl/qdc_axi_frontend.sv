@@ -1,6 +1,7 @@
 // Host front end: AXI4 slave, request decode, per-partition ready bits and the return buffer.
 module qdc_axi_frontend
   import qdc_pkg::*;
+  import qdc_obs_pkg::*;
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -56,7 +57,8 @@ module qdc_axi_frontend
     input  qdc_dec_out_t                     dec_out_i,
     input  qdc_fwd_t                         wq_rb_fwd_i,
     output logic                             rb_wq_fwd_ready_o,
-    input  qdc_rd_cpl_t                      rq_rb_cpl_i
+    input  qdc_rd_cpl_t                      rq_rb_cpl_i,
+    output qdc_rd_lat_t                      rb_perf_rd_lat_o
 );
 
   // ENABLE AND CONFIGURATION
@@ -149,6 +151,7 @@ module qdc_axi_frontend
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .phy_fatal_i          (phy_fatal_i),
+      .fe_rb_ar_handshake_i (s_axi_arvalid && s_axi_arready),
       .fe_rb_alloc_valid_i  (fe_rb_alloc_valid),
       .fe_rb_alloc_idx_i    (fe_rb_alloc_idx),
       .fe_rb_alloc_id_i     (fe_rb_alloc_id),
@@ -167,7 +170,8 @@ module qdc_axi_frontend
       .s_axi_rready         (s_axi_rready),
       .rb_fe_release_valid_o(rb_fe_release_valid),
       .rb_fe_release_idx_o  (rb_fe_release_idx),
-      .rb_fe_release_part_o (rb_fe_release_part)
+      .rb_fe_release_part_o (rb_fe_release_part),
+      .rb_perf_rd_lat_o     (rb_perf_rd_lat_o)
   );
 
 endmodule

@@ -2,6 +2,7 @@ rtl/qdc_pkg.sv
 rtl/qdc_gf256.sv
 rtl/qdc_tc_pkg.sv
 rtl/qdc_obs_pkg.sv
+rtl/qdc_regs_pkg.sv
 rtl/qdc_addr_map.sv
 rtl/qdc_any_two.sv
 rtl/qdc_age_matrix.sv
@@ -22,11 +23,14 @@ rtl/qdc_part_order.sv
 rtl/qdc_perf_counters.sv
 rtl/qdc_phy_if.sv
 rtl/qdc_ram_1r1w.sv
+rtl/qdc_rd_latency.sv
 rtl/qdc_rank_timer.sv
 rtl/qdc_read_queue.sv
 rtl/qdc_refresh.sv
 rtl/qdc_refresh_owed.sv
 rtl/qdc_regs.sv
+rtl/qdc_regs_cfg.sv
+rtl/qdc_regs_obs.sv
 rtl/qdc_reset_sync.sv
 rtl/qdc_return_buffer.sv
 rtl/qdc_rh_table.sv

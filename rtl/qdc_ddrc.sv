@@ -111,6 +111,12 @@ module qdc_ddrc
   logic                   regs_perf_sample;
   logic                   regs_perf_read_low;
   logic [APB_DATA_W-1:0]  perf_regs_rdata;
+  // The scrub unit that reads it is not on this branch.
+  /* verilator lint_off UNUSEDSIGNAL */
+  qdc_scrub_cfg_t         regs_scrub_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  qdc_scrub_status_t      scrub_regs_status;
+  qdc_rd_lat_t            rb_perf_rd_lat;
 
   qdc_regs u_regs (
     .clk_i                 (clk),
@@ -136,6 +142,8 @@ module qdc_ddrc
     .log_regs_ce_threshold_i(log_regs_ce_threshold),
     .regs_log_clear_o      (regs_log_clear),
     .regs_log_threshold_o  (regs_log_threshold),
+    .regs_scrub_cfg_o      (regs_scrub_cfg),
+    .scrub_regs_status_i   (scrub_regs_status),
     .regs_perf_clear_o     (regs_perf_clear),
     .regs_perf_addr_o      (regs_perf_addr),
     .regs_perf_sample_o    (regs_perf_sample),
@@ -207,7 +215,8 @@ module qdc_ddrc
     .dec_out_i            (dec_out),
     .wq_rb_fwd_i          (wq_rb_fwd),
     .rb_wq_fwd_ready_o    (rb_wq_fwd_ready),
-    .rq_rb_cpl_i          (rq_rb_cpl)
+    .rq_rb_cpl_i          (rq_rb_cpl),
+    .rb_perf_rd_lat_o     (rb_perf_rd_lat)
   );
 
   // TRANSACTION QUEUES
@@ -415,6 +424,10 @@ module qdc_ddrc
     .dec_log_lost_o (dec_log_lost)
   );
 
+  // PATROL SCRUB
+  // scrub unit not on this branch
+  assign scrub_regs_status = '0;
+
   // ERROR LOG AND COUNTERS
   qdc_ecc_log u_ecc_log (
     .clk_i                  (clk),
@@ -439,6 +452,7 @@ module qdc_ddrc
     .fe_perf_wr_part_i     (s_axi_awuser),
     .tc_issue_i            (tc_issue),
     .part_capped_i         (part_order.capped),
+    .rb_perf_rd_lat_i      (rb_perf_rd_lat),
     .regs_perf_clear_i     (regs_perf_clear),
     .regs_perf_addr_i      (regs_perf_addr),
     .regs_perf_sample_i    (regs_perf_sample),

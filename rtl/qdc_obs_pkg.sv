@@ -13,6 +13,12 @@ package qdc_obs_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_UE_ADDR = 12'h118;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_UE_INFO = 12'h11C;
 
+  // PATROL SCRUB OFFSETS
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h120;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h124;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_POS = 12'h128;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_PASSES = 12'h12C;
+
   // COUNTER OFFSETS
   // Counter c of partition p has its low half at PERF_BASE + 64p + 8c and its
   // high half four bytes above.
@@ -76,14 +82,25 @@ package qdc_obs_pkg;
   localparam int unsigned PERF_DRAM_TIME = 2;
   localparam int unsigned PERF_ACTS = 3;
   localparam int unsigned PERF_CAPPED = 4;
+  localparam int unsigned PERF_MAX_RD_LAT = 5;  // a 16-bit maximum, not a counter
+  localparam int unsigned NUM_PERF_WORDS = 6;
   localparam int unsigned RD_WR_COST = 8;  // DRAM clocks of one burst
+
+  // MAXIMUM READ LATENCY
+  localparam int unsigned RD_LAT_W = 16;
+
+  typedef struct packed {
+    logic                valid;
+    logic [PART_W-1:0]   part;
+    logic [RD_LAT_W-1:0] cycles;  // saturated at all ones
+  } qdc_rd_lat_t;
 
   // The partition and half bits do not decide whether a counter exists.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic perf_mapped(logic [APB_ADDR_W-1:0] addr);
     return (addr[APB_ADDR_W-1:PERF_WINDOW_LSB] ==
             REG_PERF_BASE[APB_ADDR_W-1:PERF_WINDOW_LSB]) &&
-           (addr[PERF_INDEX_LSB+:PERF_INDEX_W] < PERF_INDEX_W'(NUM_PERF)) &&
+           (addr[PERF_INDEX_LSB+:PERF_INDEX_W] < PERF_INDEX_W'(NUM_PERF_WORDS)) &&
            (addr[PERF_HALF_BIT-1:0] == '0);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,35 +1,36 @@
-// Per-partition request, DRAM time, ACT and capped-cycle counters.
+// Per-partition request, DRAM time, ACT and capped-cycle counters and the maximum read latency.
 module qdc_perf_counters
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
     // Only the two costs are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_cfg_t                    cfg_i,
+    input  qdc_cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        acct_perf_window_end_i,
+    input  logic                         acct_perf_window_end_i,
     // accepted requests
-    input  logic                        fe_perf_rd_accept_i,
-    input  logic       [    PART_W-1:0] fe_perf_rd_part_i,
-    input  logic                        fe_perf_wr_accept_i,
-    input  logic       [    PART_W-1:0] fe_perf_wr_part_i,
+    input  logic                         fe_perf_rd_accept_i,
+    input  logic        [    PART_W-1:0] fe_perf_rd_part_i,
+    input  logic                         fe_perf_wr_accept_i,
+    input  logic        [    PART_W-1:0] fe_perf_wr_part_i,
     // issued commands
     // Slots, rows and columns of the issues are not counted.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_issue_t                  tc_issue_i            [NUM_LANE],
+    input  qdc_issue_t                   tc_issue_i            [NUM_LANE],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       [  NUM_PART-1:0] part_capped_i,
+    input  logic        [  NUM_PART-1:0] part_capped_i,
+    input  qdc_rd_lat_t                  rb_perf_rd_lat_i,
     // register access
-    input  logic                        regs_perf_clear_i,
+    input  logic                         regs_perf_clear_i,
     // Only the partition, index and half bits of the offset are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [APB_ADDR_W-1:0] regs_perf_addr_i,
+    input  logic        [APB_ADDR_W-1:0] regs_perf_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                        regs_perf_sample_i,
-    input  logic                        regs_perf_read_low_i,
-    output logic       [APB_DATA_W-1:0] perf_regs_rdata_o
+    input  logic                         regs_perf_sample_i,
+    input  logic                         regs_perf_read_low_i,
+    output logic        [APB_DATA_W-1:0] perf_regs_rdata_o
 );
 
   localparam int unsigned COST_W = 8;
@@ -161,6 +162,33 @@ module qdc_perf_counters
     end
   end
 
+  // MAXIMUM READ LATENCY
+  // One latency arrives per cycle at most, so each partition compares it with
+  // its own maximum in parallel.
+  logic [NUM_PART-1:0][RD_LAT_W-1:0] max_rd_lat_q;
+  logic [NUM_PART-1:0]               max_rd_lat_raise;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PART; part++) begin
+      max_rd_lat_raise[part] = rb_perf_rd_lat_i.valid && rb_perf_rd_lat_i.part == PART_W'(part)
+          && rb_perf_rd_lat_i.cycles > max_rd_lat_q[part];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_rd_lat_q <= '0;
+    end else if (regs_perf_clear_i) begin
+      max_rd_lat_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NUM_PART; part++) begin
+        if (max_rd_lat_raise[part]) begin
+          max_rd_lat_q[part] <= rb_perf_rd_lat_i.cycles;
+        end
+      end
+    end
+  end
+
   // READ SELECT AND SNAPSHOT
   // The offset comes from the APB clock domain and is sampled only while the
   // synchronized request is high, when it is steady. The access follows one
@@ -170,9 +198,12 @@ module qdc_perf_counters
   logic [PERF_INDEX_W-1:0] select_index;
   logic [      PERF_W-1:0] select_q;
   logic [      HIGH_W-1:0] high_q;
+  logic [      PERF_W-1:0] select_max;
 
-  assign select_part  = regs_perf_addr_i[PERF_PART_LSB+:PART_W];
+  assign select_part = regs_perf_addr_i[PERF_PART_LSB+:PART_W];
   assign select_index = regs_perf_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W];
+  assign select_max = (select_index == PERF_INDEX_W'(PERF_MAX_RD_LAT)) ?
+      PERF_W'(max_rd_lat_q[select_part]) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -181,7 +212,7 @@ module qdc_perf_counters
     end else begin
       if (regs_perf_sample_i) begin
         select_q <= (select_index < PERF_INDEX_W'(NUM_PERF)) ?
-            count_q[select_part][select_index] : '0;
+            count_q[select_part][select_index] : select_max;
       end
       if (regs_perf_read_low_i) begin
         high_q <= select_q[PERF_W-1:APB_DATA_W];

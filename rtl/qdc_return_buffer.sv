@@ -1,10 +1,12 @@
 // Read return buffer with per-ID ordering, oldest-first R arbitration and a skid FIFO to R.
 module qdc_return_buffer
   import qdc_pkg::*;
+  import qdc_obs_pkg::*;
 (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          phy_fatal_i,
+    input  logic                          fe_rb_ar_handshake_i,
     input  logic                          fe_rb_alloc_valid_i,
     input  logic         [  RQ_IDX_W-1:0] fe_rb_alloc_idx_i,
     input  logic         [  AXI_ID_W-1:0] fe_rb_alloc_id_i,
@@ -26,7 +28,8 @@ module qdc_return_buffer
     input  logic                          s_axi_rready,
     output logic                          rb_fe_release_valid_o,
     output logic         [  RQ_IDX_W-1:0] rb_fe_release_idx_o,
-    output logic         [    PART_W-1:0] rb_fe_release_part_o
+    output logic         [    PART_W-1:0] rb_fe_release_part_o,
+    output qdc_rd_lat_t                   rb_perf_rd_lat_o
 );
 
   localparam int unsigned ENTRIES = RQ_HOST;
@@ -433,5 +436,20 @@ module qdc_return_buffer
   assign rb_fe_release_valid_o = release_valid_q;
   assign rb_fe_release_idx_o   = release_idx_q;
   assign rb_fe_release_part_o  = release_part_q;
+
+  // READ LATENCY
+  qdc_rd_latency #(
+      .ENTRIES(ENTRIES)
+  ) u_rd_latency (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .ar_handshake_i     (fe_rb_ar_handshake_i),
+      .fe_rb_alloc_valid_i(fe_rb_alloc_valid_i),
+      .fe_rb_alloc_idx_i  (fe_rb_alloc_idx_i),
+      .r_done_valid_i     (skid_pop),
+      .r_done_idx_i       (skid_head_idx),
+      .r_done_part_i      (skid_part_q[0]),
+      .rb_perf_rd_lat_o   (rb_perf_rd_lat_o)
+  );
 
 endmodule

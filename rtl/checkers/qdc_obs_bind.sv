@@ -19,5 +19,21 @@ bind qdc_perf_counters qdc_perf_counters_checker u_qdc_perf_counters_checker (
     .regs_perf_read_low_i(regs_perf_read_low_i),
     .count_q             (count_q),
     .increment           (increment),
-    .select_q            (select_q)
+    .select_q            (select_q),
+    .rb_perf_rd_lat_i    (rb_perf_rd_lat_i),
+    .max_rd_lat_q        (max_rd_lat_q)
+);
+
+bind qdc_rd_latency qdc_rd_latency_checker #(
+    .ENTRIES(ENTRIES)
+) u_qdc_rd_latency_checker (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .ar_handshake_i     (ar_handshake_i),
+    .fe_rb_alloc_valid_i(fe_rb_alloc_valid_i),
+    .fe_rb_alloc_idx_i  (fe_rb_alloc_idx_i),
+    .r_done_valid_i     (r_done_valid_i),
+    .r_done_idx_i       (r_done_idx_i),
+    .r_done_part_i      (r_done_part_i),
+    .rb_perf_rd_lat_o   (rb_perf_rd_lat_o)
 );

@@ -5,15 +5,17 @@ module qdc_perf_counters_checker
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
 (
-    input logic                                            clk_i,
-    input logic                                            rst_ni,
-    input logic                                            regs_perf_clear_i,
-    input logic [APB_ADDR_W-1:0]                           regs_perf_addr_i,
-    input logic                                            regs_perf_sample_i,
-    input logic                                            regs_perf_read_low_i,
-    input logic [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q,
-    input logic [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment,
-    input logic [    PERF_W-1:0]                           select_q
+    input logic                                                   clk_i,
+    input logic                                                   rst_ni,
+    input logic                                                   regs_perf_clear_i,
+    input logic        [APB_ADDR_W-1:0]                           regs_perf_addr_i,
+    input logic                                                   regs_perf_sample_i,
+    input logic                                                   regs_perf_read_low_i,
+    input logic        [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q,
+    input logic        [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment,
+    input logic        [    PERF_W-1:0]                           select_q,
+    input qdc_rd_lat_t                                            rb_perf_rd_lat_i,
+    input logic        [  NUM_PART-1:0][RD_LAT_W-1:0]             max_rd_lat_q
 );
 
   // START OF CHECKS
@@ -57,7 +59,32 @@ module qdc_perf_counters_checker
 
   a_clear_zeroes :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    regs_perf_clear_i |=> count_q == '0);
+    regs_perf_clear_i |=> count_q == '0 && max_rd_lat_q == '0);
+
+  // MAXIMUM READ LATENCY
+  // The expected maximum is kept in flops of the checker's own.
+  /* verilator lint_off SYNCASYNCNET */
+  logic [NUM_PART-1:0][RD_LAT_W-1:0] max_expected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      max_expected_q <= '0;
+    end else begin
+      for (int unsigned part = 0; part < NUM_PART; part++) begin
+        if (regs_perf_clear_i) begin
+          max_expected_q[part] <= '0;
+        end else if (rb_perf_rd_lat_i.valid && rb_perf_rd_lat_i.part == PART_W'(part) &&
+                     rb_perf_rd_lat_i.cycles > max_expected_q[part]) begin
+          max_expected_q[part] <= rb_perf_rd_lat_i.cycles;
+        end
+      end
+    end
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  a_max_keeps_largest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    max_rd_lat_q == max_expected_q);
 
   // READ SELECT
   // The offset is sampled only while it is steady, and a low-half read comes
@@ -84,6 +111,10 @@ module qdc_perf_counters_checker
             (regs_perf_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W] == PERF_INDEX_W'(index))) begin
           addressed = count_q[part][index];
         end
+      end
+      if ((regs_perf_addr_i[PERF_PART_LSB+:PART_W] == PART_W'(part)) &&
+          (regs_perf_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W] == PERF_INDEX_W'(PERF_MAX_RD_LAT))) begin
+        addressed = PERF_W'(max_rd_lat_q[part]);
       end
     end
   end
