@@ -38,6 +38,10 @@
 #define QDC_REG_ECC_CE_INFO      0x114u
 #define QDC_REG_ECC_UE_ADDR      0x118u
 #define QDC_REG_ECC_UE_INFO      0x11Cu
+#define QDC_REG_SCRUB_CTRL       0x120u
+#define QDC_REG_SCRUB_INTERVAL   0x124u
+#define QDC_REG_SCRUB_POS        0x128u
+#define QDC_REG_SCRUB_PASSES     0x12Cu
 #define QDC_REG_PERF_CTRL        0x200u
 #define QDC_REG_PERF_BASE        0x400u
 
@@ -47,7 +51,8 @@
 #define QDC_PERF_DRAM_TIME       2u
 #define QDC_PERF_ACTS            3u
 #define QDC_PERF_CAPPED          4u
-#define QDC_NUM_PERF             5u
+#define QDC_PERF_MAX_RD_LAT      5u  /* bits [15:0] of the low half, high half zero */
+#define QDC_NUM_PERF             6u
 #define QDC_REG_PERF_LOW(p, c)   (QDC_REG_PERF_BASE + 64u * (uint32_t)(p) + 8u * (uint32_t)(c))
 #define QDC_REG_PERF_HIGH(p, c)  (QDC_REG_PERF_LOW(p, c) + 4u)
 
@@ -347,9 +352,34 @@
 #define QDC_ECC_SOURCE_FILL            1u
 #define QDC_ECC_SOURCE_SCRUB           2u
 
+/* SCRUB_CTRL */
+#define QDC_SCRUB_CTRL_ENABLE_SHIFT      0u
+#define QDC_SCRUB_CTRL_ENABLE_WIDTH      1u
+#define QDC_SCRUB_CTRL_ENABLE_MASK       QDC_FIELD(QDC_SCRUB_CTRL_ENABLE)
+
+/* SCRUB_INTERVAL, cycles from one scrub result to the next scrub read */
+#define QDC_SCRUB_INTERVAL_SHIFT         0u
+#define QDC_SCRUB_INTERVAL_WIDTH         24u
+#define QDC_SCRUB_INTERVAL_MASK          QDC_FIELD(QDC_SCRUB_INTERVAL)
+
+/* SCRUB_POS, line address of the next scrub read */
+#define QDC_SCRUB_POS_LINE_SHIFT         0u
+#define QDC_SCRUB_POS_LINE_WIDTH         29u
+#define QDC_SCRUB_POS_LINE_MASK          QDC_FIELD(QDC_SCRUB_POS_LINE)
+
+/* SCRUB_PASSES, read only, wraps at 65,536 */
+#define QDC_SCRUB_PASSES_SHIFT           0u
+#define QDC_SCRUB_PASSES_WIDTH           16u
+#define QDC_SCRUB_PASSES_MASK            QDC_FIELD(QDC_SCRUB_PASSES)
+
 /* PERF_CTRL, write one to clear every counter, reads zero */
 #define QDC_PERF_CTRL_CLEAR_SHIFT      0u
 #define QDC_PERF_CTRL_CLEAR_WIDTH      1u
 #define QDC_PERF_CTRL_CLEAR_MASK       QDC_FIELD(QDC_PERF_CTRL_CLEAR)
+
+/* PERF(p, QDC_PERF_MAX_RD_LAT), cycles from AR to R, saturating */
+#define QDC_PERF_MAX_RD_LAT_SHIFT      0u
+#define QDC_PERF_MAX_RD_LAT_WIDTH      16u
+#define QDC_PERF_MAX_RD_LAT_MASK       QDC_FIELD(QDC_PERF_MAX_RD_LAT)
 
 #endif /* QDC_REGS_H */

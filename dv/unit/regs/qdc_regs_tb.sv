@@ -46,26 +46,43 @@ module qdc_regs_tb
     input logic [       NUM_LANE*2-1:0] issue_kind,
     input logic [NUM_LANE*RQ_IDX_W-1:0] issue_idx,
 
+    input logic                ar_handshake,
+    input logic                alloc_valid,
+    input logic [RQ_IDX_W-1:0] alloc_idx,
+    input logic                r_done,
+    input logic [RQ_IDX_W-1:0] r_done_idx,
+    input logic [  PART_W-1:0] r_done_part,
+
+    input  logic                        scrub_step,
+    input  logic [  SCRUB_PASSES_W-1:0] scrub_passes,
+    output logic                        scrub_enable,
+    output logic [SCRUB_INTERVAL_W-1:0] scrub_interval,
+    output logic                        scrub_pos_write,
+    output logic [     LINE_ADDR_W-1:0] scrub_pos_out,
+
     output logic [              $bits(qdc_cfg_t)-1:0] cfg,
     output logic [NUM_PART*$bits(qdc_part_cfg_t)-1:0] part_cfg,
     output logic                                      irq
 );
 
-  logic                             rst_core_n;
-  qdc_cfg_t                         cfg_struct;
-  qdc_part_cfg_t                    part_cfg_array        [NUM_PART];
+  logic                                rst_core_n;
+  qdc_cfg_t                            cfg_struct;
+  qdc_part_cfg_t                       part_cfg_array        [NUM_PART];
 
-  qdc_log_t                         log_regs;
-  logic                             log_regs_ce_threshold;
-  qdc_log_clear_t                   regs_log_clear;
-  logic           [ECC_COUNT_W-1:0] regs_log_threshold;
-  logic                             regs_perf_clear;
-  logic           [ APB_ADDR_W-1:0] regs_perf_addr;
-  logic                             regs_perf_sample;
-  logic                             regs_perf_read_low;
-  logic           [ APB_DATA_W-1:0] perf_regs_rdata;
-  qdc_dec_out_t                     dec_out;
-  qdc_issue_t                       issue                 [NUM_LANE];
+  qdc_log_t                            log_regs;
+  logic                                log_regs_ce_threshold;
+  qdc_log_clear_t                      regs_log_clear;
+  logic              [ECC_COUNT_W-1:0] regs_log_threshold;
+  logic                                regs_perf_clear;
+  logic              [ APB_ADDR_W-1:0] regs_perf_addr;
+  logic                                regs_perf_sample;
+  logic                                regs_perf_read_low;
+  logic              [ APB_DATA_W-1:0] perf_regs_rdata;
+  qdc_dec_out_t                        dec_out;
+  qdc_issue_t                          issue                 [NUM_LANE];
+  qdc_rd_lat_t                         rb_perf_rd_lat;
+  qdc_scrub_cfg_t                      regs_scrub_cfg;
+  qdc_scrub_status_t                   scrub_regs_status;
 
   qdc_reset_sync u_core_reset_sync (
       .clk_i (clk),
@@ -97,6 +114,8 @@ module qdc_regs_tb
       .log_regs_ce_threshold_i(log_regs_ce_threshold),
       .regs_log_clear_o       (regs_log_clear),
       .regs_log_threshold_o   (regs_log_threshold),
+      .regs_scrub_cfg_o       (regs_scrub_cfg),
+      .scrub_regs_status_i    (scrub_regs_status),
       .regs_perf_clear_o      (regs_perf_clear),
       .regs_perf_addr_o       (regs_perf_addr),
       .regs_perf_sample_o     (regs_perf_sample),
@@ -108,6 +127,26 @@ module qdc_regs_tb
   );
 
   assign cfg = cfg_struct;
+
+  // SCRUB UNIT STAND-IN
+  // Takes a written position as the scrub unit would and steps it on request.
+  logic [LINE_ADDR_W-1:0] scrub_pos_q;
+
+  always_ff @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      scrub_pos_q <= '0;
+    end else if (regs_scrub_cfg.pos_write) begin
+      scrub_pos_q <= regs_scrub_cfg.pos;
+    end else if (scrub_step) begin
+      scrub_pos_q <= scrub_pos_q + LINE_ADDR_W'(1);
+    end
+  end
+
+  assign scrub_regs_status = '{pos: scrub_pos_q, passes: scrub_passes};
+  assign scrub_enable = regs_scrub_cfg.enable;
+  assign scrub_interval = regs_scrub_cfg.interval;
+  assign scrub_pos_write = regs_scrub_cfg.pos_write;
+  assign scrub_pos_out = regs_scrub_cfg.pos;
 
   // ERROR LOG
   always_comb begin
@@ -145,6 +184,18 @@ module qdc_regs_tb
     end
   end
 
+  qdc_rd_latency u_rd_latency (
+      .clk_i              (clk),
+      .rst_ni             (rst_core_n),
+      .ar_handshake_i     (ar_handshake),
+      .fe_rb_alloc_valid_i(alloc_valid),
+      .fe_rb_alloc_idx_i  (alloc_idx),
+      .r_done_valid_i     (r_done),
+      .r_done_idx_i       (r_done_idx),
+      .r_done_part_i      (r_done_part),
+      .rb_perf_rd_lat_o   (rb_perf_rd_lat)
+  );
+
   qdc_perf_counters u_perf_counters (
       .clk_i                 (clk),
       .rst_ni                (rst_core_n),
@@ -156,6 +207,7 @@ module qdc_regs_tb
       .fe_perf_wr_part_i     (wr_part),
       .tc_issue_i            (issue),
       .part_capped_i         (capped),
+      .rb_perf_rd_lat_i      (rb_perf_rd_lat),
       .regs_perf_clear_i     (regs_perf_clear),
       .regs_perf_addr_i      (regs_perf_addr),
       .regs_perf_sample_i    (regs_perf_sample),

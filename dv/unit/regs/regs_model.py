@@ -142,6 +142,10 @@ REGISTERS += [
         Field("lost", 4, 1, 0),
         Field("syndrome", 16, 16, 0),
     ]),
+    Register("SCRUB_CTRL", 0x120, "RW", [Field("enable", 0, 1, 0)]),
+    Register("SCRUB_INTERVAL", 0x124, "RW", [Field("interval", 0, 24, 0)]),
+    Register("SCRUB_POS", 0x128, "RW", [Field("line", 0, 29, 0)]),
+    Register("SCRUB_PASSES", 0x12C, "RO", [Field("passes", 0, 16, 0)]),
     Register("PERF_CTRL", 0x200, "WO", [Field("clear", 0, 1, 0)]),
 ]
 
@@ -156,10 +160,15 @@ PART_FIELDS = [
 for _part in range(NUM_PART):
     REGISTERS.append(Register(f"PART_CFG{_part}", 0x080 + 4 * _part, "STAGED", list(PART_FIELDS)))
 
-# Per-partition counters, not in REGISTERS because there are 160 words
+# Per-partition counters, not in REGISTERS because there are 192 words
 PERF_BASE = 0x400
 PERF_NAMES = ["reads", "writes", "dram_time", "acts", "capped"]
+PERF_MAX_RD_LAT = 5  # word index of the maximum read latency
+PERF_WORDS = 6
 PERF_WIDTH = 48
+RD_LAT_MAX = 0xFFFF
+SCRUB_LINE_MASK = (1 << 29) - 1
+SCRUB_PASSES_MASK = 0xFFFF
 RD_WR_COST = 8
 ECC_COUNT_MAX = 0xFFFF
 SOURCE_HOST, SOURCE_FILL, SOURCE_SCRUB = 0, 1, 2
@@ -177,7 +186,7 @@ def perf_decode(offset):
     if not PERF_BASE <= offset < PERF_BASE + 64 * NUM_PART or offset & 3:
         return None
     index = (offset >> 3) & 7
-    if index >= len(PERF_NAMES):
+    if index >= PERF_WORDS:
         return None
     return (offset >> 6) & 0xF, index, bool(offset & 4)
 
@@ -277,6 +286,11 @@ class PerfCounters:
 
     def clear(self):
         self.counts = [[0] * len(PERF_NAMES) for _ in range(NUM_PART)]
+        self.max_rd_lat = [0] * NUM_PART
+
+    def read_done(self, part, cycles):
+        """A read of the partition completed cycles after its AR handshake."""
+        self.max_rd_lat[part] = max(self.max_rd_lat[part], min(cycles, RD_LAT_MAX))
 
     def add(self, part, name, amount):
         index = PERF_NAMES.index(name)
@@ -309,7 +323,7 @@ class PerfCounters:
     def read(self, part, index, high):
         if high:
             return self.high
-        value = self.counts[part][index]
+        value = self.max_rd_lat[part] if index == PERF_MAX_RD_LAT else self.counts[part][index]
         self.high = value >> 32
         return value & 0xFFFF_FFFF
 
@@ -404,6 +418,7 @@ class RegModel:
         self.phy_fatal = 0
         self.log = ErrorLog()
         self.perf = PerfCounters()
+        self.scrub_passes = 0
 
     @property
     def enabled(self):
@@ -469,6 +484,8 @@ class RegModel:
             return self.int_status, False
         if reg.name == "PART_COMMIT":
             return int(self.commit_pending), False
+        if reg.name == "SCRUB_PASSES":
+            return self.scrub_passes & SCRUB_PASSES_MASK, False
         return self.values[reg.name], False
 
     def decode(self, ce, ue, source=0, device=0, syndrome=0, addr=0, lost=False):
@@ -478,6 +495,17 @@ class RegModel:
             self.int_status |= 1 << 1
         if ue:
             self.int_status |= 1 << 0
+
+    def scrub_step(self):
+        """The scrub unit moved on to the next line."""
+        self.values["SCRUB_POS"] = (self.values["SCRUB_POS"] + 1) & SCRUB_LINE_MASK
+
+    def expected_scrub(self):
+        return {
+            "enable": self.values["SCRUB_CTRL"] & 1,
+            "interval": self.values["SCRUB_INTERVAL"],
+            "pos": self.values["SCRUB_POS"],
+        }
 
     def costs(self):
         cost = self.values["ACCT_COST"]

@@ -17,6 +17,8 @@ DEC_INPUTS = ("dec_valid", "dec_ce", "dec_ue", "dec_lost", "dec_kind", "dec_devi
               "dec_addr")
 PERF_INPUTS = ("rd_accept", "rd_part", "wr_accept", "wr_part", "capped", "issue_valid", "issue_cmd",
                "issue_part", "issue_charged", "issue_kind", "issue_idx")
+LATENCY_INPUTS = ("ar_handshake", "alloc_valid", "alloc_idx", "r_done", "r_done_idx", "r_done_part")
+SCRUB_INPUTS = ("scrub_step", "scrub_passes")
 NUM_LANE = 4
 CLK_PS = 3080
 PCLK_PS = int(os.environ.get("QDC_PCLK_PS", "10000"))
@@ -30,7 +32,8 @@ class Env:
         self.window_tied = window_end == 1
         Clock(dut.clk, CLK_PS, unit="ps").start()
         Clock(dut.pclk, PCLK_PS, unit="ps").start()
-        for name in ("init_done", "phy_fatal", "ue_event", "poisoned_fill") + DEC_INPUTS + PERF_INPUTS:
+        for name in (("init_done", "phy_fatal", "ue_event", "poisoned_fill") + DEC_INPUTS + PERF_INPUTS
+                     + LATENCY_INPUTS + SCRUB_INPUTS):
             getattr(dut, name).value = 0
         dut.window_end.value = window_end
         dut.s_apb_pprot.value = 0
@@ -87,6 +90,9 @@ class Env:
             word = (parts >> (part * rm.PART_WIDTH)) & ((1 << rm.PART_WIDTH) - 1)
             got = rm.unpack(word, rm.PART_LAYOUT)
             assert got == self.model.expected_part(part), f"part_cfg[{part}] = {got}"
+        scrub = self.model.expected_scrub()
+        assert int(self.dut.scrub_enable.value) == scrub["enable"], "scrub enable"
+        assert int(self.dut.scrub_interval.value) == scrub["interval"], "scrub interval"
 
     def cfg_snapshot(self):
         return int(self.dut.cfg.value), int(self.dut.part_cfg.value)
@@ -159,8 +165,8 @@ async def slave_errors(dut):
     await env.reset_both()
 
     # Unmapped and misaligned offsets
-    for offset in (0x014, 0x018, 0x01C, 0x03C, 0x044 + 1, 0x058, 0x05C, 0x068, 0x06C, 0x0C0, 0x0FC, 0x120,
-                   0x1FC, 0x204, 0x3FC, 0x428, 0x43C, 0x402, 0x7FC, 0x800, 0xFFC):
+    for offset in (0x014, 0x018, 0x01C, 0x03C, 0x044 + 1, 0x058, 0x05C, 0x068, 0x06C, 0x0C0, 0x0FC, 0x130,
+                   0x1FC, 0x204, 0x3FC, 0x428, 0x430, 0x434, 0x438, 0x43C, 0x402, 0x7F0, 0x7FC, 0x800, 0xFFC):
         assert await env.write(offset, 0x1234_5678)
         await env.read(offset)
 
@@ -526,7 +532,7 @@ async def run_perf(env, rng, cycles):
 
 async def read_counters(env):
     for part in range(rm.NUM_PART):
-        for index in range(len(rm.PERF_NAMES)):
+        for index in range(rm.PERF_WORDS):
             await env.read(rm.perf_offset(part, index))
             await env.read(rm.perf_offset(part, index, high=True))
 
@@ -598,6 +604,210 @@ async def counter_snapshot(dut):
     await env.read(rm.perf_offset(part, index, high=True))
     await env.read(rm.perf_offset(0, 0))
     await env.read(rm.perf_offset(part, index, high=True))
+
+
+# PATROL SCRUB REGISTER TESTS
+@cocotb.test()
+async def scrub_registers(dut):
+    env = Env(dut)
+    await env.reset_both()
+    ctrl = rm.BY_NAME["SCRUB_CTRL"].offset
+    interval = rm.BY_NAME["SCRUB_INTERVAL"].offset
+    pos = rm.BY_NAME["SCRUB_POS"].offset
+    passes = rm.BY_NAME["SCRUB_PASSES"].offset
+    for name in ("SCRUB_CTRL", "SCRUB_INTERVAL", "SCRUB_POS", "SCRUB_PASSES"):
+        await env.read(rm.BY_NAME[name].offset)
+
+    pulses = []
+
+    async def watch_pulses():
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.scrub_pos_write.value == 1:
+                pulses.append(int(dut.scrub_pos_out.value))
+
+    watcher = cocotb.start_soon(watch_pulses())
+
+    # Enable and interval, reserved bits dropped
+    await env.write(ctrl, 0xFFFF_FFFF)
+    await env.write(interval, 0xFFFF_FFFF)
+    await env.read(ctrl)
+    await env.read(interval)
+    env.check_outputs()
+    await env.write(interval, 0x00AB_CDEF)
+    await env.write(ctrl, 0x0000_0002)
+    await env.read(interval)
+    await env.read(ctrl)
+    env.check_outputs()
+    assert not pulses, "a write to another scrub register moved the position"
+
+    # Each SCRUB_POS write is one pulse with the written line
+    for line in (0x1234_5678, 0, rm.SCRUB_LINE_MASK, 0xE000_0001):
+        await env.write(pos, line)
+        await env.read(pos)
+    assert pulses == [0x1234_5678 & rm.SCRUB_LINE_MASK, 0, rm.SCRUB_LINE_MASK, 1], f"pulses {pulses}"
+
+    # SCRUB_POS reads the scrub unit's own position, not the last write
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        dut.scrub_step.value = 1
+        env.model.scrub_step()
+    await FallingEdge(dut.clk)
+    dut.scrub_step.value = 0
+    await env.read(pos)
+
+    # SCRUB_PASSES is read only and shows the unit's count
+    for count in (1, 0x1234, 0xFFFF):
+        dut.scrub_passes.value = count
+        env.model.scrub_passes = count
+        await env.read(passes)
+        assert await env.write(passes, 0)
+        await env.read(passes)
+    assert len(pulses) == 4
+
+    # A core reset zeroes every scrub register
+    dut.rst_ni.value = 0
+    dut.scrub_passes.value = 0
+    await ClockCycles(dut.clk, 5)
+    dut.rst_ni.value = 1
+    env.model.reset_core()
+    await ClockCycles(dut.clk, 5)
+    await env.read_all()
+    env.check_outputs()
+    watcher.cancel()
+
+
+# MAXIMUM READ LATENCY TESTS
+def latency_schedule(rng, start, count):
+    """Random reads as the front end hands them over: (AR cycle, hold, alloc cycle, done cycle, index, part).
+
+    No AR is accepted while one is held, a read is allocated in the cycle after it leaves the hold
+    stage, and an index is reused only after its read has completed.
+    """
+    reads = []
+    free_from = [start] * 60
+    done_cycles = set()
+    cycle = start
+    for _ in range(count):
+        ar = cycle + rng.choice((0, 0, 0, 1, 2, 7))
+        hold = rng.choice((0, 0, 0, 0, 1, 2, 9))
+        alloc = ar + hold + 1
+        idx = min(range(60), key=lambda index: free_from[index])
+        if free_from[idx] > alloc:
+            shift = free_from[idx] - alloc
+            ar, alloc = ar + shift, alloc + shift
+        done = alloc + rng.choice((2, 3, 5, 20, 70, 300, 1000))
+        while done in done_cycles:
+            done += 1
+        done_cycles.add(done)
+        free_from[idx] = done + 3
+        reads.append((ar, alloc, done, idx, rng.randrange(16)))
+        cycle = alloc
+    return reads
+
+
+async def skip_cycles(dut, count):
+    """Move on by count falling edges of clk, with a timer over long idle stretches."""
+    if count > 16:
+        await Timer(count * CLK_PS - CLK_PS // 4, unit="ps")
+        await FallingEdge(dut.clk)
+    else:
+        await ClockCycles(dut.clk, count, FallingEdge)
+
+
+async def run_reads(env, reads):
+    """Drive the read events cycle by cycle from falling edges and apply each completion to the model."""
+    dut = env.dut
+    events = {}
+    for ar, alloc, done, idx, part in reads:
+        events.setdefault(ar, {})["ar"] = True
+        events.setdefault(alloc, {})["alloc"] = idx
+        events.setdefault(done, {})["done"] = (idx, part)
+        assert "latency" not in events[done]
+        events[done]["latency"] = (part, done - ar)
+    now = 0
+    await FallingEdge(dut.clk)
+    for cycle in sorted(events):
+        if cycle > now:
+            await ClockCycles(dut.clk, 1, FallingEdge)
+            now += 1
+            for name in ("ar_handshake", "alloc_valid", "r_done"):
+                getattr(dut, name).value = 0
+            if cycle > now:
+                await skip_cycles(dut, cycle - now)
+                now = cycle
+        event = events[cycle]
+        dut.ar_handshake.value = int("ar" in event)
+        dut.alloc_valid.value = int("alloc" in event)
+        dut.alloc_idx.value = event.get("alloc", 0)
+        dut.r_done.value = int("done" in event)
+        dut.r_done_idx.value = event.get("done", (0, 0))[0]
+        dut.r_done_part.value = event.get("done", (0, 0))[1]
+        if "latency" in event:
+            env.model.perf.read_done(*event["latency"])
+    await ClockCycles(dut.clk, 1, FallingEdge)
+    for name in ("ar_handshake", "alloc_valid", "r_done"):
+        getattr(dut, name).value = 0
+    await ClockCycles(dut.clk, 5)
+
+
+async def read_max_latency(env):
+    for part in range(rm.NUM_PART):
+        await env.read(rm.perf_offset(part, rm.PERF_MAX_RD_LAT))
+        await env.read(rm.perf_offset(part, rm.PERF_MAX_RD_LAT, high=True))
+
+
+@cocotb.test()
+async def max_read_latency(dut):
+    env = Env(dut)
+    await env.reset_both()
+    rng = random.Random(SEED + 29)
+    await read_max_latency(env)
+
+    # Short reads in every partition, held and overlapping
+    await run_reads(env, latency_schedule(rng, 10, 400))
+    await read_max_latency(env)
+
+    # The high half of the maximum is zero, and reading its low half latches zero
+    part, index = 2, rm.PERF_NAMES.index("reads")
+    await env.read(rm.perf_offset(part, index))
+    await env.read(rm.perf_offset(part, rm.PERF_MAX_RD_LAT))
+    value = await env.read(rm.perf_offset(part, rm.PERF_MAX_RD_LAT, high=True))
+    assert value == 0
+
+    # The clear zeroes every maximum, and the next read sets it again
+    await env.write(rm.BY_NAME["PERF_CTRL"].offset, 1)
+    await read_max_latency(env)
+    await run_reads(env, [(5, 6, 47, 9, 13)])
+    await read_max_latency(env)
+    assert env.model.perf.max_rd_lat[13] == 42
+
+
+@cocotb.test()
+async def max_read_latency_saturates(dut):
+    env = Env(dut)
+    await env.reset_both()
+    limit = rm.RD_LAT_MAX
+
+    # Latencies around the 16-bit range and past two and three of its spans. The
+    # long holds keep a read before its index across the stamp's wrap.
+    reads = [
+        (10, 11, 10 + limit, 0, 3),
+        (11, 12, 11 + limit + 1, 1, 4),
+        (12, 13, 12 + limit - 1, 2, 5),
+        (13, 14, 13 + 3 * limit, 3, 6),
+        (14, 15, 14 + 2 * limit + 2, 4, 7),
+        (16, 17, 16 + 2 * limit + 1, 5, 8),
+        (20, 20 + 30_001, 20 + 60_000, 6, 9),
+        (40_000, 80_001, 110_000, 7, 10),
+        (90_000, 160_001, 160_005, 8, 11),
+        (160_001, 160_002, 160_012, 9, 3),
+        (160_002, 160_003, 160_100, 10, 12),
+    ]
+    await run_reads(env, reads)
+    assert env.model.perf.max_rd_lat[3:13] == [limit, limit, limit - 1, limit, limit, limit, 60_000, limit,
+                                               limit, 98]
+    await read_max_latency(env)
 
 
 # RESET TESTS
@@ -762,14 +972,21 @@ def test_regs_unit():
     sources = [
         rtl / "qdc_pkg.sv",
         rtl / "qdc_obs_pkg.sv",
+        rtl / "qdc_regs_pkg.sv",
         rtl / "qdc_sync.sv",
         rtl / "qdc_reset_sync.sv",
         rtl / "qdc_apb_slave.sv",
         rtl / "qdc_regs.sv",
+        rtl / "qdc_regs_cfg.sv",
+        rtl / "qdc_regs_obs.sv",
+        rtl / "qdc_rd_latency.sv",
         rtl / "qdc_ecc_log.sv",
         rtl / "qdc_perf_counters.sv",
         rtl / "checkers" / "qdc_apb_slave_checker.sv",
         rtl / "checkers" / "qdc_regs_checker.sv",
+        rtl / "checkers" / "qdc_regs_cfg_checker.sv",
+        rtl / "checkers" / "qdc_regs_obs_checker.sv",
+        rtl / "checkers" / "qdc_rd_latency_checker.sv",
         rtl / "checkers" / "qdc_ecc_log_checker.sv",
         rtl / "checkers" / "qdc_perf_counters_checker.sv",
         rtl / "checkers" / "qdc_regs_bind.sv",
