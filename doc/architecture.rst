@@ -11,8 +11,8 @@ Units
 ================== ============================================================ =====================================
 unit               modules (prefix qdc\_)                                       job
 ================== ============================================================ =====================================
-host front end     ``axi_frontend``, ``addr_map``, ``return_buffer``            AXI4 slave, checks, address map,
-                                                                                posted B, partition ready bits,
+host front end     ``axi_frontend``, ``addr_map``, ``return_buffer``,           AXI4 slave, checks, address map,
+                   ``rd_latency``                                               posted B, partition ready bits,
                                                                                 return buffer with per-ID order
 transaction queues ``read_queue``, ``write_queue``, ``wdata_buf``               read and write CAMs, forwarding,
                                                                                 merge, RMW fill, write data buffer
@@ -24,8 +24,8 @@ refresh and        ``refresh``, ``refresh_owed``, ``rh_tracker``, ``rh_table``  
 row hammer                                                                      same-bank refresh, tracker, RFM
 ECC                ``ecc_enc``, ``ecc_dec``, ``ecc_log``                        RS(10,8) encode and decode, error
                                                                                 log
-PHY and registers  ``phy_if``, ``regs``, ``apb_slave``, ``perf_counters``       slot interface, APB registers,
-                                                                                per-partition counters
+PHY and registers  ``phy_if``, ``regs``, ``regs_cfg``, ``regs_obs``,            slot interface, APB registers,
+                   ``apb_slave``, ``perf_counters``                             per-partition counters
 ================== ============================================================ =====================================
 
 Shared types, command codes and register offsets are in ``qdc_pkg``. RAMs, synchronizers and reset synchronizers
@@ -262,6 +262,38 @@ uncorrectable lines, and keeps the last corrected and the first uncorrectable li
 A read lost under a fatal PHY error is logged as uncorrectable with syndrome 0.
 
 ``qdc_perf_counters`` holds five 48-bit counters per partition in flops: reads and writes at their AXI handshakes,
-DRAM time by the accounting unit's charge rule, ACTs from ``tc_issue``, and cycles spent capped. APB reads go through
-a registered 80-to-1 select. Reading a low half latches the high half of the same sample in one shared snapshot
-register.
+DRAM time by the accounting unit's charge rule, ACTs from ``tc_issue``, and cycles spent capped. It also holds the
+16-bit maximum read latency of each partition. APB reads go through a registered 96-to-1 select. Reading a low half
+latches the high half of the same sample in one shared snapshot register, and the maximum reads as a 48-bit value
+whose upper bits are zero.
+
+The read latency is measured in ``qdc_rd_latency``, inside the return buffer.
+
+- A free-running 16-bit cycle count is stamped at every AR handshake. The front end allocates a read's return-buffer
+  index exactly one cycle after the read leaves its hold stage, and it accepts no AR while one is held, so the stamp
+  of the latest AR is the stamp of the read being allocated. It is copied into the entry of that index.
+- Each stamp also counts how often the cycle count has wrapped since the AR, saturating at two. A latency of 65,536
+  or more has at least one wrap with the count back at or past the stamp, or two wraps, so it saturates to 65,535
+  however long the read lived. A 16-bit stamp alone would wrap to a small value.
+- At the last R handshake of a read, its entry's stamp and wrap count are read (cycle 0), the elapsed cycles are
+  computed and saturated (cycle 1), and each partition compares the result with its maximum (cycle 2). The maximum
+  shows three cycles after the R handshake.
+
+Register file
+-------------
+
+The APB slave runs on ``pclk`` and hands each access to the core over a four-phase request and acknowledge, with
+the offset, write data and direction held steady from request to acknowledge. ``qdc_regs`` holds the core end of that
+handshake, joins the two register banks and registers the response. Each bank decodes its own offsets and reports
+whether it claims the offset and whether a write to it is refused, so an access to an offset neither bank claims
+gives PSLVERR. A legal write reaches both banks as one strobe in the cycle of the access.
+
+- ``qdc_regs_cfg`` holds CTRL, STATUS, VERSION, the timing, address map, scheduler, refresh and accounting registers,
+  and the staged and active PART_CFG copies with the commit at a window boundary.
+- ``qdc_regs_obs`` holds INT_STATUS and INT_ENABLE, the error-log threshold and clear, the scrub registers and
+  PERF_CTRL, and reads the error log and the counter select.
+
+The register layouts and reset values are in ``qdc_regs_pkg``. The scrub settings leave as ``qdc_scrub_cfg_t``. A
+SCRUB_POS write becomes a one-cycle ``pos_write`` pulse with the line, registered after the access, and SCRUB_POS and
+SCRUB_PASSES read the scrub unit's own ``qdc_scrub_status_t``. A write is therefore visible in SCRUB_POS only once the
+scrub unit has taken it.
