@@ -582,7 +582,8 @@ Counters
 ~~~~~~~~
 
 Each partition has five 48-bit counters, which wrap at 2^48, and a 16-bit maximum. All reset to zero. The events of
-one cycle are counted two cycles later.
+one cycle are counted two cycles later, and a read's latency reaches MAX_RD_LAT three cycles after its last R
+handshake.
 
 === =========== ============================================================================================
 c   name        adds
@@ -592,8 +593,8 @@ c   name        adds
 2   DRAM_TIME   the charge of every command on the column and row lanes for partition p (below)
 3   ACTS        1 for each ACT on a row lane charged to partition p
 4   CAPPED      1 for each cycle in which partition p is capped
-5   MAX_RD_LAT  nothing, but holds the largest number of cycles from the AR handshake to the R handshake of any
-                read with ARUSER = p, error reads included, saturating at 65,535
+5   MAX_RD_LAT  nothing, but holds the largest number of cycles from the AR handshake to the last R handshake of
+                any read with ARUSER = p, error reads included, saturating at 65,535
 === =========== ============================================================================================
 
 DRAM_TIME follows the charge rule of partition accounting. A RD or WR adds 8, an ACT adds ACT_COST, and a PRE
