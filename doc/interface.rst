@@ -607,8 +607,8 @@ A counter is read in two halves. Reading the low half returns bits [31:0] and la
 sample. Reading any high half returns the value latched by the most recent low-half read, of any counter, in bits
 [15:0]. Software reads the low half and then the high half of one counter, with no other counter read between them,
 to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter. Events within two cycles of
-the clear may be counted or lost. MAX_RD_LAT reads as a low half whose bits [15:0] hold the maximum, and its high
-half is zero.
+the clear may be counted or lost. MAX_RD_LAT reads as a low half whose bits [15:0] hold the maximum, and reading it
+latches zero as the high half.
 
 Patrol scrub
 ~~~~~~~~~~~~
