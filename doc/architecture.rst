@@ -26,6 +26,8 @@ ECC                ``ecc_enc``, ``ecc_dec``, ``ecc_log``                        
                                                                                 log
 PHY and registers  ``phy_if``, ``regs``, ``apb_slave``, ``perf_counters``       slot interface, APB registers,
                                                                                 per-partition counters
+patrol scrub       ``scrub``, ``sched_scrub``                                   walk, scrub read, write-back of
+                                                                                corrected lines
 ================== ============================================================ =====================================
 
 Shared types, command codes and register offsets are in ``qdc_pkg``. RAMs, synchronizers and reset synchronizers
@@ -63,9 +65,9 @@ Write path
   merge cycle. The write merges into the mergeable entry of its line or takes a new entry. Its B response is queued
   behind every older B at this handshake.
 - A partial entry requests its fill read from the read queue at once, through one of the four internal read-queue
-  indexes 60 to 63. Fills are ordinary reads to the scheduler and issue in either direction. An entry of a capped or
-  ACT-limited partition requests no fill, so such a partition cannot hold the four indexes until its window ends. A
-  request that the read queue has not taken yet is withdrawn when its partition becomes capped or ACT-limited. A
+  indexes 60 to 63, the lowest free one. Fills are ordinary reads to the scheduler and issue in either direction. An
+  entry of a capped or ACT-limited partition requests no fill, so such a partition cannot hold the four indexes
+  until its window ends. A request that the read queue has not taken yet is withdrawn when its partition becomes capped or ACT-limited. A
   fill already in the read queue keeps its index, because a column pick of it may be on its way to ``tc_issue``, and
   freeing the index under that pick would let the RD issue for a reused index.
 - The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
@@ -265,3 +267,59 @@ A read lost under a fatal PHY error is logged as uncorrectable with syndrome 0.
 DRAM time by the accounting unit's charge rule, ACTs from ``tc_issue``, and cycles spent capped. APB reads go through
 a registered 80-to-1 select. Reading a low half latches the high half of the same sample in one shared snapshot
 register.
+
+Patrol scrub
+------------
+
+``qdc_scrub`` holds the walk position, the pass count and the interval timer, and runs one scrub at a time through
+five states: wait, map, read, check and write. When the timer is zero, SCRUB_CTRL.ENABLE and INIT_DONE are set and
+no fatal PHY error has occurred, it takes the line at SCRUB_POS (or line 0 when SCRUB_POS is at or past the
+capacity), registers it and steps SCRUB_POS. The capacity test is a registered mask of the line bits at or above
+12 + ROW_BITS + TWO_RANKS, with ROW_BITS clamped as the address map clamps it. The next cycle maps the line through
+its own ``qdc_addr_map`` into a register, and the read is then offered to the read queue. The timer loads INTERVAL
+in the cycle of the decoder result, or of the write-back install when there is one, so the next read is offered
+INTERVAL + 3 cycles after that cycle.
+
+The scrub read always takes read-queue index 63, which fills take only when 60 to 62 are busy:
+
+- A scrub read may wait without bound at the lowest priority, so it must never hold more than one internal index.
+  While it waits, fills keep 60 to 62. With scrub disabled, fills keep all four as before.
+- It is taken only in a cycle without a fill install, from a registered ready bit of index 63, so a waiting fill
+  always goes first. It is loaded through the fill's second port of the row-hit and age logic. Its tag is
+  ``RTAG_SCRUB`` and its partition field is 0.
+- The scheduler finds the scrub read at a fixed index by its tag kind, with no search, and the read side of S1a
+  leaves index 63 out when it holds the scrub read.
+- After a fatal PHY error a scrub read without its RD is dropped. One whose RD has issued returns through the PHY
+  drain and is logged as a lost uncorrectable read.
+
+The write-back carries only the line's DRAM address, because it is a write with an all-zero byte mask. Its data
+comes from the fill of the entry it lands in. The write queue takes it on the install path in a cycle in which the
+front end presents no install and no fill merge is due, by steering the scrub address onto the install CAM:
+
+- If the line has a mergeable entry, the write-back merges into it and changes nothing. Unlike a host merge, it
+  returns no partition credit.
+- Otherwise it allocates entry 63, with the predecessor and wait-matrix rules of a host allocation, so behind a
+  locked entry it becomes that entry's successor.
+- If entry 63 is still taken by the previous write-back and nothing can be merged into, the write-back waits.
+
+Entry 63 then requests its fill like any partial entry, and host writes merge into it. It is scheduled as a write
+of partition 0, but its fill RD, ACTs, PREs and WR are not charged, and its free returns no credit. The decoder
+result of its fill carries ``RTAG_FILL`` with index 63, which the error log records as SOURCE 2.
+
+The lowest priority costs a few gates beside the partition choice and no mux on its path. ``qdc_sched_scrub``
+registers the scrub read's column, ACT and PRE candidates in S1a, and each queue's S1a also registers whether any
+partition that is neither capped nor ACT-limited has an ACT or PRE candidate. In S1b:
+
+- The scrub column pick goes only when the registered column summaries of both queues, less capped partitions, are
+  empty. S1b only removes candidates, so the read-queue pick is all zeros in that cycle and the scrub pick is ORed
+  into it.
+- The scrub ACT or PRE goes only when neither queue registered a row candidate, and it takes the place of the idle
+  precharge on the precharge lane.
+- Scrub reads go only in read mode, and the scrub read is left out of the hit and miss summaries. It therefore
+  holds no PRE, starts no hit streak and does not hold the idle timer. It carries auto-precharge when no other
+  request hits its bank.
+
+Row picks of the scrub read, of entry 63 and of entry 63's fill have their ``charged`` bit clear. The accounting
+unit and the counters charge and count an ACT only with that bit set, and leave out RDs tagged ``RTAG_SCRUB``, fill
+RDs of entry 63 and WRs of entry 63. Neither index counts towards a partition's backlog.
+

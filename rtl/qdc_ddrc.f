@@ -36,8 +36,10 @@ rtl/qdc_sched_bank.sv
 rtl/qdc_sched_drain.sv
 rtl/qdc_sched_first.sv
 rtl/qdc_sched_pick.sv
+rtl/qdc_sched_scrub.sv
 rtl/qdc_sched_select.sv
 rtl/qdc_scheduler.sv
+rtl/qdc_scrub.sv
 rtl/qdc_slot_timer.sv
 rtl/qdc_sync.sv
 rtl/qdc_timing_checker.sv

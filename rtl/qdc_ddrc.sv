@@ -230,6 +230,12 @@ module qdc_ddrc
   qdc_fill_abort_t rq_wq_fill_abort;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t  rq_wq_addr           [RQ_DEPTH];
+  logic            scrub_rq_valid;
+  qdc_dram_addr_t  scrub_rq_addr;
+  logic            rq_scrub_accept;
+  logic            scrub_wq_valid;
+  qdc_dram_addr_t  scrub_wq_addr;
+  logic            wq_scrub_accept;
 
   qdc_read_queue u_read_queue (
     .clk_i                     (clk),
@@ -238,6 +244,9 @@ module qdc_ddrc
     .wq_rq_lookup_i            (wq_rq_lookup),
     .wq_rq_fill_req_i          (wq_rq_fill_req),
     .rq_wq_fill_ready_o        (rq_wq_fill_ready),
+    .scrub_rq_valid_i          (scrub_rq_valid),
+    .scrub_rq_addr_i           (scrub_rq_addr),
+    .rq_scrub_accept_o         (rq_scrub_accept),
     .tc_issue_i                (tc_issue),
     .tc_bank_state_i           (tc_bank_state),
     .phy_fatal_i               (phy_fatal),
@@ -256,6 +265,9 @@ module qdc_ddrc
     .part_act_limited_i        (part_order.act_limited),
     .fe_wq_install_i           (fe_wq_install),
     .wq_fe_install_ready_o     (wq_fe_install_ready),
+    .scrub_wq_valid_i          (scrub_wq_valid),
+    .scrub_wq_addr_i           (scrub_wq_addr),
+    .wq_scrub_accept_o         (wq_scrub_accept),
     .fe_rq_install_i           (fe_rq_install),
     .wq_rq_lookup_o            (wq_rq_lookup),
     .rq_wq_pending_i           (rq_wq_pending),
@@ -413,6 +425,38 @@ module qdc_ddrc
     .dec_out_o      (dec_out),
     .dec_log_addr_o (dec_log_addr),
     .dec_log_lost_o (dec_log_lost)
+  );
+
+  // PATROL SCRUB
+  // The register file is to drive the scrub configuration and read the status. Until it has
+  // the scrub registers, the configuration is a flop that only reset writes, so scrub stays
+  // disabled and a testbench can deposit a value in it.
+  qdc_scrub_cfg_t    regs_scrub_cfg;
+  /* verilator lint_off UNUSEDSIGNAL */
+  qdc_scrub_status_t scrub_regs_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      regs_scrub_cfg <= '0;
+    end
+  end
+
+  qdc_scrub u_scrub (
+    .clk_i                (clk),
+    .rst_ni               (rst_core_n),
+    .map_cfg_i            (cfg.map),
+    .regs_scrub_cfg_i     (regs_scrub_cfg),
+    .ref_scrub_init_done_i(ref_sched_init_done),
+    .phy_fatal_i          (phy_fatal),
+    .dec_out_i            (dec_out),
+    .scrub_rq_valid_o     (scrub_rq_valid),
+    .scrub_rq_addr_o      (scrub_rq_addr),
+    .rq_scrub_accept_i    (rq_scrub_accept),
+    .scrub_wq_valid_o     (scrub_wq_valid),
+    .scrub_wq_addr_o      (scrub_wq_addr),
+    .wq_scrub_accept_i    (wq_scrub_accept),
+    .scrub_regs_status_o  (scrub_regs_status)
   );
 
   // ERROR LOG AND COUNTERS

@@ -20,16 +20,22 @@ module qdc_ecc_log
   localparam logic [ECC_COUNT_W-1:0] COUNT_MAX = '1;
 
   // EVENTS
-  logic                       ce_event;
-  logic                       ue_event;
-  logic     [ECC_COUNT_W-1:0] ce_count_base;
-  logic     [ECC_COUNT_W-1:0] ue_count_base;
-  logic     [ECC_COUNT_W-1:0] ce_count_next;
-  logic     [ECC_COUNT_W-1:0] ue_count_next;
-  logic                       ue_first;
+  logic                             ce_event;
+  logic                             ue_event;
+  logic           [ECC_COUNT_W-1:0] ce_count_base;
+  logic           [ECC_COUNT_W-1:0] ue_count_base;
+  logic           [ECC_COUNT_W-1:0] ce_count_next;
+  logic           [ECC_COUNT_W-1:0] ue_count_next;
+  logic                             ue_first;
 
-  qdc_log_t                   log_q;
+  qdc_log_t                         log_q;
 
+  // The fill of write entry 63 is part of a scrub write-back and logs as a scrub read.
+  qdc_rtag_kind_e                   source;
+
+  assign source = ((dec_out_i.tag.kind == RTAG_FILL)
+                   && (dec_out_i.tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX))) ? RTAG_SCRUB
+      : dec_out_i.tag.kind;
   assign ce_event = dec_out_i.valid && dec_out_i.ce;
   assign ue_event = dec_out_i.valid && dec_out_i.ue;
 
@@ -69,7 +75,7 @@ module qdc_ecc_log
       log_q.ce_addr     <= '0;
     end else if (ce_event) begin
       log_q.ce_valid    <= 1'b1;
-      log_q.ce_source   <= dec_out_i.tag.kind;
+      log_q.ce_source   <= source;
       log_q.ce_device   <= dec_out_i.device;
       log_q.ce_syndrome <= dec_out_i.syndrome;
       log_q.ce_addr     <= dec_log_addr_i;
@@ -95,7 +101,7 @@ module qdc_ecc_log
       log_q.ue_valid    <= 1'b1;
       log_q.ue_overflow <= 1'b0;
       log_q.ue_lost     <= dec_log_lost_i;
-      log_q.ue_source   <= dec_out_i.tag.kind;
+      log_q.ue_source   <= source;
       log_q.ue_syndrome <= dec_log_lost_i ? '0 : dec_out_i.syndrome;
       log_q.ue_addr     <= dec_log_addr_i;
     end else if (ue_event) begin

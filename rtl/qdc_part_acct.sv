@@ -128,17 +128,26 @@ module qdc_part_acct
   logic [      COST100_W-1:0] lane_cost100 [NUM_CHARGE_LANE];
   logic [         PART_W-1:0] lane_part    [NUM_CHARGE_LANE];
 
+  // Scrub reads, write entry 63 and its fill are charged to no partition. Their ACTs and PREs
+  // come with the charged bit clear.
+  logic                       col_scrub;
+
   always_comb begin
+    col_scrub = (tc_issue_i[LANE_COL].tag.kind == RTAG_SCRUB)
+        || ((tc_issue_i[LANE_COL].tag.kind == RTAG_FILL)
+            && (tc_issue_i[LANE_COL].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
     lane_charged[LANE_COL] = tc_issue_i[LANE_COL].valid
-        && ((tc_issue_i[LANE_COL].cmd == CMD_RD && tc_issue_i[LANE_COL].tag.kind != RTAG_SCRUB)
-            || tc_issue_i[LANE_COL].cmd == CMD_WR);
+        && ((tc_issue_i[LANE_COL].cmd == CMD_RD && !col_scrub)
+            || (tc_issue_i[LANE_COL].cmd == CMD_WR
+                && tc_issue_i[LANE_COL].idx != RQ_IDX_W'(WQ_SCRUB_IDX)));
     lane_act[LANE_COL] = 1'b0;
     lane_cost[LANE_COL] = CHARGE_W'(COL_COST);
     lane_cost100[LANE_COL] = COST100_W'(COL_COST * 100);
     lane_part[LANE_COL] = tc_issue_i[LANE_COL].part;
 
     for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
-      lane_act[lane] = tc_issue_i[lane].valid && (tc_issue_i[lane].cmd == CMD_ACT);
+      lane_act[lane] = tc_issue_i[lane].valid && (tc_issue_i[lane].cmd == CMD_ACT)
+          && tc_issue_i[lane].charged;
       lane_charged[lane] = lane_act[lane] || (tc_issue_i[lane].valid
           && (tc_issue_i[lane].cmd == CMD_PRE) && tc_issue_i[lane].charged);
       lane_cost[lane] = lane_act[lane] ? CHARGE_W'(acct_q.act_cost) : CHARGE_W'(acct_q.pre_cost);
@@ -172,12 +181,18 @@ module qdc_part_acct
   logic [NUM_PART-1:0] backlogged;
   logic [NUM_PART-1:0] backlogged_q;
 
+  // The scrub read, write entry 63 and its fill belong to no partition.
   always_comb begin
     backlogged = '0;
     for (int j = 0; j < RQ_DEPTH; j++) begin
-      backlogged |= rq_sched_entry_i[j].valid ? (NUM_PART'(1) << rq_sched_entry_i[j].part) : '0;
+      logic scrub_owned;
+      scrub_owned = (rq_sched_entry_i[j].tag.kind == RTAG_SCRUB)
+          || ((rq_sched_entry_i[j].tag.kind == RTAG_FILL)
+              && (rq_sched_entry_i[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
+      backlogged |= (rq_sched_entry_i[j].valid && !scrub_owned)
+          ? (NUM_PART'(1) << rq_sched_entry_i[j].part) : '0;
     end
-    for (int j = 0; j < WQ_DEPTH; j++) begin
+    for (int j = 0; j < WQ_SCRUB_IDX; j++) begin
       backlogged |= wq_sched_entry_i[j].valid ? (NUM_PART'(1) << wq_sched_entry_i[j].part) : '0;
     end
   end

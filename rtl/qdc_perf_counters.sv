@@ -64,7 +64,9 @@ module qdc_perf_counters
       if (tc_issue_i[lane].valid) begin
         unique case (tc_issue_i[lane].cmd)
           CMD_RD: begin
-            if (tc_issue_i[lane].tag.kind != RTAG_SCRUB) begin
+            if ((tc_issue_i[lane].tag.kind != RTAG_SCRUB)
+                && !((tc_issue_i[lane].tag.kind == RTAG_FILL)
+                     && (tc_issue_i[lane].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)))) begin
               lane_charge[lane] = (COST_W + 1)'(RD_WR_COST);
             end
           end

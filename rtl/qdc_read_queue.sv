@@ -8,6 +8,9 @@ module qdc_read_queue
     input  qdc_wq_lookup_t                  wq_rq_lookup_i,
     input  qdc_fill_req_t                   wq_rq_fill_req_i,
     output logic                            rq_wq_fill_ready_o,
+    input  logic                            scrub_rq_valid_i,
+    input  qdc_dram_addr_t                  scrub_rq_addr_i,
+    output logic                            rq_scrub_accept_o,
     input  qdc_issue_t                      tc_issue_i                [NUM_LANE],
     input  qdc_bank_state_t                 tc_bank_state_i           [NUM_BANK],
     input  logic                            phy_fatal_i,
@@ -20,6 +23,7 @@ module qdc_read_queue
 );
 
   localparam logic [RQ_DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {RQ_HOST{1'b1}}};
+  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;  // shared by the scrub read and fills
 
   qdc_fill_abort_t                fill_abort_q;
 
@@ -47,6 +51,10 @@ module qdc_read_queue
   logic                           fill_accept;
   logic            [RQ_IDX_W-1:0] fill_idx;
   logic                           fill_ready_q;
+  logic            [RQ_DEPTH-1:0] scrub_onehot;
+  logic                           scrub_accept;
+  logic                           scrub_ready_q;
+  logic            [RQ_DEPTH-1:0] scrub_drop_onehot;
 
   // FATAL DRAIN
   logic            [RQ_DEPTH-1:0] complete_request;
@@ -67,7 +75,14 @@ module qdc_read_queue
     end
   end
 
-  assign fill_accept = wq_rq_fill_req_i.valid && fill_ready_q;
+  assign fill_accept  = wq_rq_fill_req_i.valid && fill_ready_q;
+
+  // SCRUB READ
+  // The scrub read takes only index 63, which fills take last, and only in a cycle without a fill
+  // install, whose load port it shares. A scrub read waiting at the lowest priority therefore
+  // leaves fills three indexes, and a waiting fill always goes first.
+  assign scrub_accept = scrub_rq_valid_i && scrub_ready_q && !fill_accept && !phy_fatal_i;
+  assign scrub_onehot = scrub_accept ? (RQ_DEPTH'(1) << SCRUB_IDX) : '0;
 
   // EVENT DECODE
   always_comb begin
@@ -112,7 +127,7 @@ module qdc_read_queue
     abort_onehot = '0;
     for (int k = RQ_INTERNAL - 1; k >= 0; k--) begin
       if (phy_fatal_i && valid_q[RQ_HOST+k] && candidate_q[RQ_HOST+k]
-          && !rd_issue_onehot[RQ_HOST+k]) begin
+          && (tag_q[RQ_HOST+k].kind == RTAG_FILL) && !rd_issue_onehot[RQ_HOST+k]) begin
         abort_valid = 1'b1;
         abort_idx   = RQ_IDX_W'(RQ_HOST + k);
       end
@@ -122,17 +137,24 @@ module qdc_read_queue
     end
   end
 
+  // A scrub read without its RD is dropped after the error. No one waits for it.
+  always_comb begin
+    scrub_drop_onehot = '0;
+    scrub_drop_onehot[SCRUB_IDX] = phy_fatal_i && candidate_q[SCRUB_IDX]
+        && (tag_q[SCRUB_IDX].kind == RTAG_SCRUB) && !rd_issue_onehot[SCRUB_IDX];
+  end
+
   // NEXT STATE
   always_comb begin
     logic [RQ_DEPTH-1:0] retire;
     logic [RQ_DEPTH-1:0] forwarded;
     forwarded = wq_rq_lookup_i.forwarded ? lookup_onehot : '0;
-    retire = rd_issue_onehot | complete_onehot | abort_onehot | forwarded;
+    retire = rd_issue_onehot | complete_onehot | abort_onehot | forwarded | scrub_drop_onehot;
 
-    valid_d = (valid_q & ~retire) | install_onehot | fill_onehot;
+    valid_d = (valid_q & ~retire) | install_onehot | fill_onehot | scrub_onehot;
     lookup_wait_d = (lookup_wait_q & ~lookup_onehot) | install_onehot;
     candidate_d = (candidate_q & ~retire) | (lookup_onehot & lookup_wait_q & ~forwarded)
-        | fill_onehot;
+        | fill_onehot | scrub_onehot;
     pending_d = (pending_q & ~retire) | install_onehot;
   end
 
@@ -143,12 +165,14 @@ module qdc_read_queue
       candidate_q   <= '0;
       pending_q     <= '0;
       fill_ready_q  <= 1'b0;
+      scrub_ready_q <= 1'b0;
     end else begin
       valid_q       <= valid_d;
       lookup_wait_q <= lookup_wait_d;
       candidate_q   <= candidate_d;
       pending_q     <= pending_d;
       fill_ready_q  <= ~&valid_d[RQ_DEPTH-1:RQ_HOST];
+      scrub_ready_q <= !valid_d[SCRUB_IDX];
     end
   end
 
@@ -167,6 +191,10 @@ module qdc_read_queue
         addr_q[e] <= wq_rq_fill_req_i.addr;
         part_q[e] <= wq_rq_fill_req_i.part;
         tag_q[e]  <= '{kind: RTAG_FILL, idx: wq_rq_fill_req_i.wq_idx};
+      end else if (scrub_onehot[e]) begin
+        addr_q[e] <= scrub_rq_addr_i;
+        part_q[e] <= '0;
+        tag_q[e]  <= '{kind: RTAG_SCRUB, idx: RQ_IDX_W'(e)};
       end
     end
   end
@@ -181,14 +209,14 @@ module qdc_read_queue
       .tc_bank_state_i   (tc_bank_state_i),
       .load_i            (install_onehot),
       .load_addr_i       (fe_rq_install_i.addr),
-      .load_second_i     (fill_onehot),
-      .load_second_addr_i(wq_rq_fill_req_i.addr),
+      .load_second_i     (fill_onehot | scrub_onehot),
+      .load_second_addr_i(fill_accept ? wq_rq_fill_req_i.addr : scrub_rq_addr_i),
       .entry_addr_i      (addr_q),
       .hit_o             (hit)
   );
 
   // AGE
-  // A host install and a fill install of one cycle are ordered host first.
+  // A host install and a fill or scrub install of one cycle are ordered host first.
   qdc_age_matrix #(
       .DEPTH(RQ_DEPTH)
   ) u_age_matrix (
@@ -199,9 +227,9 @@ module qdc_read_queue
       .first_alloc_i    (fe_rq_install_i.valid),
       .first_idx_i      (fe_rq_install_i.idx),
       .first_part_i     (fe_rq_install_i.part),
-      .second_alloc_i   (fill_accept),
-      .second_idx_i     (fill_idx),
-      .second_part_i    (wq_rq_fill_req_i.part),
+      .second_alloc_i   (fill_accept || scrub_accept),
+      .second_idx_i     (fill_accept ? fill_idx : RQ_IDX_W'(SCRUB_IDX)),
+      .second_part_i    (fill_accept ? wq_rq_fill_req_i.part : '0),
       .request_i        (complete_request),
       .oldest_o         (complete_oldest),
       .older_same_part_o(rq_sched_older_same_part_o)
@@ -238,6 +266,7 @@ module qdc_read_queue
   assign rq_wq_pending_o    = pending_q;
   assign rq_wq_addr_o       = addr_q;
   assign rq_wq_fill_ready_o = fill_ready_q;
+  assign rq_scrub_accept_o  = scrub_accept;
   assign rq_rb_cpl_o        = rb_cpl_q;
   assign rq_wq_fill_abort_o = fill_abort_q;
 

@@ -93,6 +93,21 @@ module qdc_sched_pick
     end
   end
 
+  // SCRUB WRITE-BACK
+  // Row commands of write entry 63 and of its fill are charged to no partition.
+  logic [DEPTH-1:0] scrub_owned;
+
+  always_comb begin
+    for (int j = 0; j < DEPTH; j++) begin
+      if (WRITE_QUEUE) begin
+        scrub_owned[j] = j == WQ_SCRUB_IDX;
+      end else begin
+        scrub_owned[j] = (entry_i[j].tag.kind == RTAG_FILL)
+            && (entry_i[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX));
+      end
+    end
+  end
+
   // WINNER MUX
   logic [DEPTH-1:0] col_win;
   logic [DEPTH-1:0] act_win;
@@ -133,6 +148,7 @@ module qdc_sched_pick
           act_pick_o[r].bank |= entry_i[j].bank;
           act_pick_o[r].row |= entry_i[j].row;
           act_pick_o[r].part |= entry_i[j].part;
+          act_pick_o[r].charged |= !scrub_owned[j];
         end
       end
 
@@ -142,17 +158,16 @@ module qdc_sched_pick
         pre_pick_o.bank |= entry_i[j].bank;
         pre_pick_o.row |= entry_i[j].row;
         pre_pick_o.part |= entry_i[j].part;
+        pre_pick_o.charged |= !scrub_owned[j];
       end
     end
 
-    col_pick_o.tag = qdc_rd_tag_t'(col_tag);
+    col_pick_o.tag   = qdc_rd_tag_t'(col_tag);
     col_pick_o.write = WRITE_QUEUE;
-    pre_pick_o.pre = 1'b1;
+    pre_pick_o.pre   = 1'b1;
     pre_pick_o.write = WRITE_QUEUE;
-    pre_pick_o.charged = 1'b1;
     for (int r = 0; r < NUM_RANK; r++) begin
-      act_pick_o[r].write   = WRITE_QUEUE;
-      act_pick_o[r].charged = 1'b1;
+      act_pick_o[r].write = WRITE_QUEUE;
     end
   end
 

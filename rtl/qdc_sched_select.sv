@@ -13,6 +13,7 @@ module qdc_sched_select
     input  qdc_sched_entry_t                entry_i             [DEPTH],
     input  logic             [   DEPTH-1:0] older_same_part_i   [DEPTH],
     input  logic             [NUM_PART-1:0] part_capped_i,
+    input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  logic             [NUM_PART-1:0] part_urgent_i,
     input  logic             [NUM_BANK-1:0] bank_col_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
@@ -36,12 +37,14 @@ module qdc_sched_select
     output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
+    output logic                            row_has_s1a_o,
     output logic                            host_pending_s1a_o,
     output logic                            fill_pending_s1a_o,
     output logic                            urgent_pending_s1a_o
 );
 
   localparam int unsigned RANK_LSB = BANK_W - RANK_W;
+  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;  // read queue index a scrub read may take
 
   // PICK MASK
   logic             prev_pick_here;
@@ -61,9 +64,11 @@ module qdc_sched_select
   end
 
   // ENTRY ELIGIBILITY
+  logic [DEPTH-1:0] entry_valid;
   logic [DEPTH-1:0] is_fill;
   logic [DEPTH-1:0] direction_ok;
   logic [DEPTH-1:0] capped;
+  logic [DEPTH-1:0] held;
   logic [DEPTH-1:0] urgent;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
@@ -84,20 +89,24 @@ module qdc_sched_select
     assign rank[j] = bank[RANK_LSB+:RANK_W];
     assign bank_onehot[j] = NUM_BANK'(1) << bank;
     assign part_onehot[j] = NUM_PART'(1) << entry_i[j].part;
+    // The scrub read has its own pick in the scheduler and is left out here.
+    assign entry_valid[j] = entry_i[j].valid
+        && (WRITE_QUEUE || (j != SCRUB_IDX) || (entry_i[j].tag.kind != RTAG_SCRUB));
     assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
     assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
     assign capped[j] = |(part_capped_i & part_onehot[j]);
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
-    assign wants = pick_enable_i && entry_i[j].valid && direction_ok[j];
+    assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]);
+    assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
 
     assign col_cand[j] = wants && entry_i[j].hit && bank_col_ok_i[bank] && !entry_mask[j];
     assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank];
     assign pre_cand[j] = wants && !entry_i[j].hit
         && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
 
-    assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
+    assign hit_valid[j] = entry_valid[j] && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
-    assign miss_live[j] = entry_i[j].valid && !entry_i[j].hit && direction_ok[j] && !capped[j];
+    assign miss_live[j] = entry_valid[j] && !entry_i[j].hit && direction_ok[j] && !capped[j];
     assign ap_entry[j] = bank_ap_ok_i[bank];
   end
 
@@ -271,12 +280,18 @@ module qdc_sched_select
     fill_pending   = 1'b0;
     urgent_pending = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      host_pending |= entry_i[j].valid && !is_fill[j] && !capped[j];
-      fill_pending |= entry_i[j].valid && is_fill[j] && !capped[j];
-      urgent_pending |= !WRITE_QUEUE && entry_i[j].valid && !is_fill[j]
+      host_pending |= entry_valid[j] && !is_fill[j] && !capped[j];
+      fill_pending |= entry_valid[j] && is_fill[j] && !capped[j];
+      urgent_pending |= !WRITE_QUEUE && entry_valid[j] && !is_fill[j]
           && part_urgent_i[entry_i[j].part];
     end
   end
+
+  // ROW SUMMARY
+  // Whether any partition could take a row command, for the scrub read's row pick.
+  logic row_has;
+
+  assign row_has = |((act_cand | pre_cand) & ~held);
 
   // S1A FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -293,6 +308,7 @@ module qdc_sched_select
       bank_miss_s1a_o <= '0;
       bank_hit_any_s1a_o <= '0;
       bank_hit_multi_s1a_o <= '0;
+      row_has_s1a_o <= 1'b0;
       host_pending_s1a_o <= 1'b0;
       fill_pending_s1a_o <= 1'b0;
       urgent_pending_s1a_o <= 1'b0;
@@ -309,6 +325,7 @@ module qdc_sched_select
       bank_miss_s1a_o <= bank_miss;
       bank_hit_any_s1a_o <= bank_hit_any;
       bank_hit_multi_s1a_o <= bank_hit_multi;
+      row_has_s1a_o <= row_has;
       host_pending_s1a_o <= host_pending;
       fill_pending_s1a_o <= fill_pending;
       urgent_pending_s1a_o <= urgent_pending;

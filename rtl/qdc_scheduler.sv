@@ -24,6 +24,7 @@ module qdc_scheduler
 );
 
   localparam int unsigned ROW_PICKS = 2;
+  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;
 
   function automatic logic [NUM_BANK-1:0] bank_onehot(input logic valid,
                                                       input logic [BANK_W-1:0] bank);
@@ -86,6 +87,8 @@ module qdc_scheduler
   // DIRECTION
   logic write_mode;
   logic rq_host_pending_s1a;
+  logic rq_row_has_s1a;
+  logic wq_row_has_s1a;
   logic rq_fill_pending_s1a;
   logic rq_urgent_pending_s1a;
   logic wq_host_pending_s1a;
@@ -183,6 +186,7 @@ module qdc_scheduler
       .entry_i             (rq_sched_entry_i),
       .older_same_part_i   (rq_sched_older_same_part_i),
       .part_capped_i       (part_order_i.capped),
+      .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
       .bank_col_ok_i       (bank_rd_ok),
       .bank_act_ok_i       (bank_act_ok),
@@ -203,6 +207,7 @@ module qdc_scheduler
       .bank_miss_s1a_o     (rq_bank_miss_s1a),
       .bank_hit_any_s1a_o  (rq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o(rq_bank_hit_multi_s1a),
+      .row_has_s1a_o       (rq_row_has_s1a),
       .host_pending_s1a_o  (rq_host_pending_s1a),
       .fill_pending_s1a_o  (rq_fill_pending_s1a),
       .urgent_pending_s1a_o(rq_urgent_pending_s1a)
@@ -219,6 +224,7 @@ module qdc_scheduler
       .entry_i             (wq_sched_entry_i),
       .older_same_part_i   (wq_sched_older_same_part_i),
       .part_capped_i       (part_order_i.capped),
+      .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
       .bank_col_ok_i       (bank_wr_ok),
       .bank_act_ok_i       (bank_act_ok),
@@ -239,9 +245,38 @@ module qdc_scheduler
       .bank_miss_s1a_o     (wq_bank_miss_s1a),
       .bank_hit_any_s1a_o  (wq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o(wq_bank_hit_multi_s1a),
+      .row_has_s1a_o       (wq_row_has_s1a),
       .host_pending_s1a_o  (wq_host_pending_s1a),
       .fill_pending_s1a_o  (wq_fill_pending_s1a),
       .urgent_pending_s1a_o(wq_urgent_pending_s1a)
+  );
+
+  // S1A SCRUB CANDIDATES
+  qdc_sched_entry_t scrub_entry;
+  logic             scrub_col_s1a;
+  logic             scrub_act_s1a;
+  logic             scrub_pre_s1a;
+  logic             scrub_ap_s1a;
+
+  assign scrub_entry = rq_sched_entry_i[SCRUB_IDX];
+
+  qdc_sched_scrub u_scrub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .pick_enable_i   (pick_enable),
+      .write_mode_i    (write_mode),
+      .entry_i         (scrub_entry),
+      .bank_rd_ok_i    (bank_rd_ok),
+      .bank_act_ok_i   (bank_act_ok),
+      .bank_pre_ok_i   (bank_pre_ok),
+      .auto_precharge_i(cfg_i.sched.auto_precharge),
+      .bank_hit_any_i  (rq_bank_hit_any_s1a | wq_bank_hit_any_s1a),
+      .sched_col_pick_i(sched_col_pick_q),
+      .tc_issue_col_i  (tc_issue_i[LANE_COL]),
+      .col_s1a_o       (scrub_col_s1a),
+      .act_s1a_o       (scrub_act_s1a),
+      .pre_s1a_o       (scrub_pre_s1a),
+      .ap_s1a_o        (scrub_ap_s1a)
   );
 
   // S1B PER-QUEUE PICKS
@@ -372,11 +407,61 @@ module qdc_scheduler
   assign wq_pre_select = pre_first & wq_pre_has;
   assign rq_pre_select = pre_first & ~wq_pre_has;
 
+  // SCRUB PICKS
+  // The scrub read takes the column lane only when S1a found no column candidate of a partition
+  // that is not capped, and a row lane only when it found no row candidate of a partition that
+  // is neither capped nor ACT-limited. S1b only removes candidates, so a scrub pick never meets
+  // a request pick, and both decisions come from flops beside the partition choice.
+  logic          scrub_col_go;
+  logic          scrub_row_go;
+  logic          scrub_col_last;
+  logic          scrub_bank_last;
+  qdc_col_pick_t scrub_col_pick;
+  qdc_row_pick_t scrub_row_pick;
+
+  always_comb begin
+    scrub_col_last = sched_col_pick_q.valid && !sched_col_pick_q.write
+        && (sched_col_pick_q.idx == RQ_IDX_W'(SCRUB_IDX));
+    scrub_bank_last = 1'b0;
+    for (int lane = 0; lane < ROW_PICKS; lane++) begin
+      scrub_bank_last |= sched_row_pick_q[lane].valid
+          && (sched_row_pick_q[lane].bank == scrub_entry.bank);
+    end
+    scrub_col_go = scrub_col_s1a && !scrub_col_last
+        && !(|((rq_col_has_s1a | wq_col_has_s1a) & ~part_capped_s1a_q));
+    scrub_row_go = (scrub_act_s1a || scrub_pre_s1a) && !scrub_bank_last
+        && !rq_row_has_s1a && !wq_row_has_s1a;
+
+    scrub_col_pick = '{
+        valid: scrub_col_go,
+        write: 1'b0,
+        ap: scrub_ap_s1a,
+        idx: RQ_IDX_W'(SCRUB_IDX),
+        bank: scrub_entry.bank,
+        row: scrub_entry.row,
+        col: scrub_entry.col,
+        part: scrub_entry.part,
+        tag: scrub_entry.tag
+    };
+    scrub_row_pick = '{
+        valid: scrub_row_go,
+        pre: scrub_pre_s1a,
+        write: 1'b0,
+        idx: RQ_IDX_W'(SCRUB_IDX),
+        bank: scrub_entry.bank,
+        row: scrub_entry.row,
+        part: scrub_entry.part,
+        charged: 1'b0
+    };
+  end
+
   // COLUMN PICK
+  // The read-queue pick is all zeros when the scrub pick goes, so the two are ORed.
   qdc_col_pick_t col_pick;
 
   always_comb begin
-    col_pick = wq_col_pick.valid ? wq_col_pick : rq_col_pick;
+    col_pick = wq_col_pick.valid ? wq_col_pick
+        : qdc_col_pick_t'(rq_col_pick | (scrub_col_go ? scrub_col_pick : '0));
     col_pick.valid = col_pick.valid && pick_enable;
   end
 
@@ -398,7 +483,9 @@ module qdc_scheduler
   end
 
   // PRECHARGE LANE
-  // A PRE names the open row it closes. It never goes with a column pick to the same bank.
+  // A PRE names the open row it closes. It never goes with a column pick to the same bank. The
+  // scrub read's ACT or PRE takes the place of an idle precharge, because it goes only when no
+  // request has a row pick.
   qdc_row_pick_t pre_pick;
 
   always_comb begin
@@ -406,13 +493,17 @@ module qdc_scheduler
       pre_pick = wq_pre_pick;
     end else if (rq_pre_pick.valid) begin
       pre_pick = rq_pre_pick;
+    end else if (scrub_row_go) begin
+      pre_pick = scrub_row_pick;
     end else begin
       pre_pick = '0;
       pre_pick.valid = |idle_avail;
       pre_pick.pre = 1'b1;
       pre_pick.bank = idle_bank;
     end
-    pre_pick.row = tc_bank_state_i[pre_pick.bank].row;
+    if (pre_pick.pre) begin
+      pre_pick.row = tc_bank_state_i[pre_pick.bank].row;
+    end
     pre_pick.valid = pre_pick.valid && pick_enable
         && !(col_pick.valid && (col_pick.bank == pre_pick.bank));
   end

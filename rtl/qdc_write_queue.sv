@@ -8,6 +8,9 @@ module qdc_write_queue
     input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  qdc_wr_install_t                 fe_wq_install_i,
     output logic                            wq_fe_install_ready_o,
+    input  logic                            scrub_wq_valid_i,
+    input  qdc_dram_addr_t                  scrub_wq_addr_i,
+    output logic                            wq_scrub_accept_o,
     // Only the index and address of a read install are needed for its lookup
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_rd_install_t                 fe_rq_install_i,
@@ -42,6 +45,7 @@ module qdc_write_queue
   localparam int unsigned GROUP_W = WQ_DEPTH / GROUPS;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_W + 1);
   localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
+  localparam logic [WQ_DEPTH-1:0] SCRUB_ONEHOT = WQ_DEPTH'(1) << WQ_SCRUB_IDX;
 
   typedef struct packed {
     logic                valid;
@@ -111,6 +115,12 @@ module qdc_write_queue
   // INSTALL
   logic install;
   logic install_ready;
+  logic host_install;
+  logic scrub_try;
+  logic scrub_install;
+  qdc_dram_addr_t install_addr;
+  logic [PART_W-1:0] install_part;
+  logic [AXI_STRB_W-1:0] install_strb;
   logic [WQ_DEPTH-1:0] install_match;
   logic install_merge;
   logic install_alloc;
@@ -255,12 +265,21 @@ module qdc_write_queue
   end
 
   // INSTALL AND LOOKUP MATCH
+  // The scrub write-back is a write of its line with no byte enabled, installed in a cycle
+  // without a host install. It merges into the line's mergeable entry or takes entry 63, and
+  // waits while entry 63 is taken and there is nothing to merge into.
   assign install_ready = !fill_merge_q.valid;
-  assign install = fe_wq_install_i.valid && install_ready;
+  assign host_install = fe_wq_install_i.valid && install_ready;
+  assign scrub_try = scrub_wq_valid_i && !fe_wq_install_i.valid && install_ready && !phy_fatal_i;
+  assign scrub_install = scrub_try && (|(install_match & ~locked_q) || !valid_q[WQ_SCRUB_IDX]);
+  assign install = host_install || scrub_install;
+  assign install_addr = fe_wq_install_i.valid ? fe_wq_install_i.addr : scrub_wq_addr_i;
+  assign install_part = fe_wq_install_i.valid ? fe_wq_install_i.part : '0;
+  assign install_strb = fe_wq_install_i.valid ? fe_wq_install_i.strb : '0;
 
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      install_match[e] = valid_q[e] && newest_q[e] && (addr_q[e] == fe_wq_install_i.addr);
+      install_match[e] = valid_q[e] && newest_q[e] && (addr_q[e] == install_addr);
       lookup_match[e]  = valid_q[e] && newest_q[e] && (addr_q[e] == fe_rq_install_i.addr);
     end
   end
@@ -272,7 +291,7 @@ module qdc_write_queue
   assign install_pred_valid = |(install_match & locked_q & ~wr_sent_q & ~wr_issue_onehot);
   assign lookup_forwarded = |lookup_match;
 
-  assign alloc_onehot = install_alloc ? alloc_onehot_q : '0;
+  assign alloc_onehot = !install_alloc ? '0 : (scrub_install ? SCRUB_ONEHOT : alloc_onehot_q);
 
   // WAIT ROW OF A NEW ENTRY
   // Reads looked up before the allocation that went to DRAM hold the new WR until their RD is
@@ -284,11 +303,10 @@ module qdc_write_queue
       lookup_forward_mask[lookup_q.idx] = 1'b1;
     end
     for (int r = 0; r < RQ_DEPTH; r++) begin
-      alloc_wait[r] = rq_wq_pending_i[r] && (rq_wq_addr_i[r] == fe_wq_install_i.addr);
+      alloc_wait[r] = rq_wq_pending_i[r] && (rq_wq_addr_i[r] == install_addr);
     end
     alloc_wait &= ~lookup_forward_mask & ~rd_issue_onehot;
-    if (fe_rq_install_i.valid && !lookup_forwarded
-        && (fe_rq_install_i.addr == fe_wq_install_i.addr)) begin
+    if (fe_rq_install_i.valid && !lookup_forwarded && (fe_rq_install_i.addr == install_addr)) begin
       alloc_wait[fe_rq_install_i.idx] = 1'b1;
     end
   end
@@ -351,9 +369,9 @@ module qdc_write_queue
     poison_clear = '0;
     for (int e = 0; e < WQ_DEPTH; e++) begin
       if (alloc_onehot[e]) begin
-        mask_d[e] = fe_wq_install_i.strb;
+        mask_d[e] = install_strb;
       end else if (merge_onehot[e]) begin
-        mask_d[e] = mask_q[e] | fe_wq_install_i.strb;
+        mask_d[e] = mask_q[e] | install_strb;
       end else begin
         mask_d[e] = mask_q[e];
       end
@@ -418,8 +436,8 @@ module qdc_write_queue
         part_q[e] <= '0;
         pred_q[e] <= '0;
       end else if (alloc_onehot[e]) begin
-        addr_q[e] <= fe_wq_install_i.addr;
-        part_q[e] <= fe_wq_install_i.part;
+        addr_q[e] <= install_addr;
+        part_q[e] <= install_part;
         pred_q[e] <= install_match_idx;
       end
     end
@@ -460,7 +478,7 @@ module qdc_write_queue
       alloc_valid_q  <= 1'b0;
       alloc_idx_q    <= '0;
       alloc_onehot_q <= '0;
-    end else if (install_alloc || !alloc_valid_q) begin
+    end else if ((install_alloc && !scrub_install) || !alloc_valid_q) begin
       alloc_valid_q  <= alloc_next_valid;
       alloc_idx_q    <= alloc_next_idx;
       alloc_onehot_q <= alloc_next_onehot;
@@ -511,7 +529,7 @@ module qdc_write_queue
         sched_valid_q[e] <= valid_q[e] && !wr_sent_d[e] && (full_d[e] || fill_done_d[e])
             && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i;
         progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e]
-            && !part_capped_i[alloc_onehot[e] ? fe_wq_install_i.part : part_q[e]];
+            && !part_capped_i[alloc_onehot[e] ? install_part : part_q[e]];
       end
       for (int g = 0; g < GROUPS; g++) begin
         progress_group_q[g] <= group_count(progress_q[g*GROUP_W+:GROUP_W]);
@@ -545,7 +563,7 @@ module qdc_write_queue
       .tc_issue_i        (tc_issue_i),
       .tc_bank_state_i   (tc_bank_state_i),
       .load_i            (alloc_onehot),
-      .load_addr_i       (fe_wq_install_i.addr),
+      .load_addr_i       (install_addr),
       .load_second_i     ('0),
       .load_second_addr_i('0),
       .entry_addr_i      (addr_q),
@@ -561,8 +579,8 @@ module qdc_write_queue
       .valid_i          (valid_q),
       .part_i           (part_q),
       .first_alloc_i    (install_alloc),
-      .first_idx_i      (alloc_idx_q),
-      .first_part_i     (fe_wq_install_i.part),
+      .first_idx_i      (scrub_install ? WQ_IDX_W'(WQ_SCRUB_IDX) : alloc_idx_q),
+      .first_part_i     (install_part),
       .second_alloc_i   (1'b0),
       .second_idx_i     ('0),
       .second_part_i    ('0),
@@ -595,7 +613,7 @@ module qdc_write_queue
 
   // WRITE DATA BUFFER
   always_comb begin
-    buf_wr_valid = fill_return_merge || install;
+    buf_wr_valid = fill_return_merge || host_install;
     if (fill_return_merge) begin
       buf_wr_idx       = fill_merge_q.idx;
       buf_wr_data      = fill_data_q;
@@ -640,15 +658,16 @@ module qdc_write_queue
       if (phy_wq_wdb_rd_i.valid) begin
         enc_poison_q <= poison_q[phy_wq_wdb_rd_i.idx];
       end
-      release_q.free_valid  <= free_now;
+      release_q.free_valid  <= free_now && (free_idx != WQ_IDX_W'(WQ_SCRUB_IDX));
       release_q.free_part   <= part_q[free_idx];
-      release_q.merge_valid <= install_merge;
+      release_q.merge_valid <= install_merge && host_install;
       release_q.merge_part  <= fe_wq_install_i.part;
       poisoned_fill_q       <= |poison_set && !phy_fatal_i;
     end
   end
 
   assign wq_fe_install_ready_o = install_ready;
+  assign wq_scrub_accept_o = scrub_install;
   assign wq_rq_lookup_o = lookup_q;
   assign wq_rq_fill_req_o = fill_req_q;
   assign wq_enc_data_o = '{valid: enc_valid_q, poison: enc_poison_q, data: buf_rd_data};

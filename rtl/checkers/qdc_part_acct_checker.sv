@@ -118,13 +118,16 @@ module qdc_part_acct_checker
         longint unsigned charge;
         charge = 0;
         if (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].part == PART_W'(p)
-            && ((tc_issue_i[LANE_COL].cmd == CMD_RD && tc_issue_i[LANE_COL].tag.kind != RTAG_SCRUB)
-                || tc_issue_i[LANE_COL].cmd == CMD_WR)) begin
+            && ((tc_issue_i[LANE_COL].cmd == CMD_RD && tc_issue_i[LANE_COL].tag.kind != RTAG_SCRUB
+                 && !(tc_issue_i[LANE_COL].tag.kind == RTAG_FILL
+                      && tc_issue_i[LANE_COL].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)))
+                || (tc_issue_i[LANE_COL].cmd == CMD_WR
+                    && tc_issue_i[LANE_COL].idx != RQ_IDX_W'(WQ_SCRUB_IDX)))) begin
           charge += longint'(SLOTS);
         end
         for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
           if (tc_issue_i[lane].valid && tc_issue_i[lane].part == PART_W'(p)) begin
-            if (tc_issue_i[lane].cmd == CMD_ACT) begin
+            if (tc_issue_i[lane].cmd == CMD_ACT && tc_issue_i[lane].charged) begin
               charge += act_cost_q;
             end else if (tc_issue_i[lane].cmd == CMD_PRE && tc_issue_i[lane].charged) begin
               charge += pre_cost_q;
@@ -176,7 +179,8 @@ module qdc_part_acct_checker
           count = act_count_q[p];
           for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
             if (tc_issue_i[lane].valid && tc_issue_i[lane].cmd == CMD_ACT
-                && tc_issue_i[lane].part == PART_W'(p) && count != '1) begin
+                && tc_issue_i[lane].charged && tc_issue_i[lane].part == PART_W'(p)
+                && count != '1) begin
               count = count + 1'b1;
             end
           end

@@ -12,6 +12,8 @@ module qdc_read_queue_checker
     input qdc_wq_lookup_t                  wq_rq_lookup_i,
     input qdc_fill_req_t                   wq_rq_fill_req_i,
     input logic                            rq_wq_fill_ready_o,
+    input logic                            scrub_rq_valid_i,
+    input logic                            rq_scrub_accept_o,
     input qdc_issue_t                      tc_issue_i        [NUM_LANE],
     input logic                            phy_fatal_i,
     input qdc_sched_entry_t                rq_sched_entry_o  [RQ_DEPTH],
@@ -44,6 +46,7 @@ module qdc_read_queue_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam logic [RQ_DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {RQ_HOST{1'b1}}};
+  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;
 
   logic                rd_issue;
   logic [RQ_IDX_W-1:0] rd_issue_idx;
@@ -64,6 +67,10 @@ module qdc_read_queue_checker
   a_fill_ready_means_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     rq_wq_fill_ready_o |-> !(&valid_q[RQ_DEPTH-1:RQ_HOST]));
+
+  a_scrub_install_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    rq_scrub_accept_o |-> !valid_q[SCRUB_IDX] && !fill_accept && scrub_rq_valid_i && !phy_fatal_i);
 
   // LOOKUP RESULT
   a_lookup_follows_install :
@@ -107,6 +114,11 @@ module qdc_read_queue_checker
       assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         candidate_q[e] |-> (rq_sched_entry_o[e].tag.kind == RTAG_HOST)
             && (rq_sched_entry_o[e].tag.idx == RQ_IDX_W'(e)));
+    end else if (e == SCRUB_IDX) begin : gen_scrub_tag
+      a_scrub_tag :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        candidate_q[e] |-> (rq_sched_entry_o[e].tag.kind == RTAG_FILL)
+            || ((rq_sched_entry_o[e].tag.kind == RTAG_SCRUB) && (rq_sched_entry_o[e].part == '0)));
     end else begin : gen_fill_tag
       a_fill_tag :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -14,5 +14,10 @@ bind qdc_scheduler qdc_scheduler_checker u_scheduler_checker (
     .rq_col_win_i     (u_rq_pick.col_win),
     .wq_col_win_i     (u_wq_pick.col_win),
     .sched_col_pick_i (sched_col_pick_o),
-    .sched_row_pick_i (sched_row_pick_o)
+    .sched_row_pick_i (sched_row_pick_o),
+    .scrub_col_go_i   (scrub_col_go),
+    .scrub_row_go_i   (scrub_row_go),
+    .act_best_valid_i (act_best.valid),
+    .rq_pre_valid_i   (rq_pre_pick.valid),
+    .wq_pre_valid_i   (wq_pre_pick.valid)
 );

@@ -19,7 +19,12 @@ module qdc_scheduler_checker
     input logic             [RQ_DEPTH-1:0] rq_col_win_i,
     input logic             [WQ_DEPTH-1:0] wq_col_win_i,
     input qdc_col_pick_t                   sched_col_pick_i,
-    input qdc_row_pick_t                   sched_row_pick_i [       2]
+    input qdc_row_pick_t                   sched_row_pick_i [       2],
+    input logic                            scrub_col_go_i,
+    input logic                            scrub_row_go_i,
+    input logic                            act_best_valid_i,
+    input logic                            rq_pre_valid_i,
+    input logic                            wq_pre_valid_i
 );
 
   // START OF CHECKS
@@ -187,12 +192,30 @@ module qdc_scheduler_checker
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_entry
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-        row[lane].valid && row[lane].charged
+        row[lane].valid && (row[lane].charged || !row[lane].pre)
         |-> (row[lane].write ? wq_miss_q[1][row[lane].idx] : rq_miss_q[1][row[lane].idx]));
 
+    // Uncharged row commands are idle precharges and those of the scrub read, of write entry
+    // 63 and of fills, one of which may be entry 63's.
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-        row[lane].valid && !row[lane].charged |-> row[lane].pre);
+        row[lane].valid && !row[lane].charged && !row[lane].pre
+        |-> (row[lane].write ? (row[lane].idx == RQ_IDX_W'(WQ_SCRUB_IDX))
+                             : (row[lane].idx >= RQ_IDX_W'(RQ_HOST))));
   end
+
+  // SCRUB PRIORITY
+  a_scrub_col_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      scrub_col_go_i |-> !rq_col_valid_i && !wq_col_valid_i);
+
+  a_scrub_row_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      scrub_row_go_i |-> !act_best_valid_i && !rq_pre_valid_i && !wq_pre_valid_i);
+
+  a_scrub_col_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      col.valid && (col.tag.kind == RTAG_SCRUB) |-> !col.write
+          && (col.idx == RQ_IDX_W'(RQ_DEPTH - 1)));
 
   // ENABLE AND INIT
   logic any_pick;

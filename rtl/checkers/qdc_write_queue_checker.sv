@@ -29,6 +29,7 @@ module qdc_write_queue_checker
     input logic            [RQ_DEPTH-1:0] wait_q               [WQ_DEPTH],
     input logic            [WQ_DEPTH-1:0] sched_valid_q,
     input logic                           install,
+    input logic                           scrub_install,
     input logic                           install_alloc,
     input logic            [WQ_DEPTH-1:0] install_match,
     input logic            [WQ_DEPTH-1:0] lookup_match,
@@ -72,6 +73,7 @@ module qdc_write_queue_checker
   /* verilator lint_off SYNCASYNCNET */
 
   localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
+  localparam logic [WQ_DEPTH-1:0] SCRUB_ONEHOT = WQ_DEPTH'(1) << WQ_SCRUB_IDX;
 
   // ALLOCATION AND FREE
   a_alloc_free_entry :
@@ -79,12 +81,22 @@ module qdc_write_queue_checker
 
   a_alloc_has_index :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    install_alloc |-> alloc_valid_q && $onehot(
+    (install_alloc && !scrub_install) |-> alloc_valid_q && $onehot(
       alloc_onehot & HOST_MASK
   ));
 
-  a_host_entries_only :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (valid_q & ~HOST_MASK) == '0);
+  // Entry 63 is taken by the scrub write-back alone, and never returns a partition credit.
+  a_scrub_entry_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (install_alloc && scrub_install) |-> (alloc_onehot == SCRUB_ONEHOT));
+
+  a_scrub_entry_free_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    free_onehot[WQ_SCRUB_IDX] |=> !wq_fe_release_o.free_valid);
+
+  a_scrub_merge_no_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    scrub_install |=> !wq_fe_release_o.merge_valid);
 
   a_one_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(free_onehot));
@@ -100,18 +112,17 @@ module qdc_write_queue_checker
 
   a_release_matches_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) wq_fe_release_o.free_valid == $past(
-      |free_onehot
+      |(free_onehot & HOST_MASK)
   ));
-
-  a_count_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $countones(
-      valid_q
-  ) <= WQ_HOST);
 
   // INSTALL
   a_install_only_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    install |-> fe_wq_install_i.valid && wq_fe_install_ready_o);
+    (install && !scrub_install) |-> fe_wq_install_i.valid && wq_fe_install_ready_o);
+
+  a_scrub_install_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    scrub_install |-> !fe_wq_install_i.valid && wq_fe_install_ready_o && !phy_fatal_i);
 
   a_install_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
