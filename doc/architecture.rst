@@ -306,7 +306,8 @@ Entry 63 then requests its fill like any partial entry, and host writes merge in
 of partition 0, but its fill RD, ACTs, PREs and WR are not charged, and its free returns no credit. The decoder
 result of its fill carries ``RTAG_FILL`` with index 63, which the error log records as SOURCE 2.
 
-The lowest priority costs a few gates beside the partition choice and no mux on its path. ``qdc_sched_scrub``
+The lowest priority is decided from flops, beside the partition choice, and adds only an OR to the read-queue
+column pick and a 2:1 mux to the row field of the precharge lane. ``qdc_sched_scrub``
 registers the scrub read's column, ACT and PRE candidates in S1a, and each queue's S1a also registers whether any
 partition that is neither capped nor ACT-limited has an ACT or PRE candidate. In S1b:
 
