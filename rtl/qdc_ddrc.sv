@@ -439,6 +439,8 @@ module qdc_ddrc
   always_ff @(posedge clk or negedge rst_core_n) begin
     if (!rst_core_n) begin
       regs_scrub_cfg <= '0;
+    end else begin
+      regs_scrub_cfg <= regs_scrub_cfg;
     end
   end
 
