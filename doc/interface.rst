@@ -612,10 +612,12 @@ Patrol scrub
 
 While SCRUB_CTRL.ENABLE is set and STATUS.INIT_DONE is set, the controller reads the line at SCRUB_POS.LINE and
 then adds one to SCRUB_POS.LINE. When a scrub read is due and LINE is at or past the capacity, 2^(12 + R + T)
-lines, the walk wraps to line 0 first and SCRUB_PASSES adds one. At most one scrub read and its write-back are in
-progress at a time. The next scrub read is requested INTERVAL cycles after the previous one's result was decoded, or
-after its write-back was installed when it has one, so INTERVAL 0 scrubs back to back. Writing SCRUB_POS sets the
-line of the next scrub read and leaves one already requested to complete. SCRUB_POS and SCRUB_PASSES reset to zero.
+lines, the walk wraps to line 0 first and SCRUB_PASSES adds one. With the largest capacity, 2^29 lines, LINE reads
+0 once the last line has been read, and the next scrub read still counts the pass. At most one scrub read and its
+write-back are in progress at a time. The next scrub read is requested INTERVAL cycles after the previous one's
+result was decoded, or after its write-back was installed when it has one, so INTERVAL 0 scrubs back to back.
+Writing SCRUB_POS sets the line of the next scrub read and leaves one already requested to complete. SCRUB_POS and
+SCRUB_PASSES reset to zero.
 
 A scrub read has no partition. It is never charged, counted or held by a partition's limits, and it has the lowest
 priority: its column command is picked only in a cycle in which no host read or fill can be picked, and its ACT or

@@ -35,6 +35,7 @@ module qdc_scrub
 
   state_e                                state_q;
   logic           [     LINE_ADDR_W-1:0] pos_q;
+  logic                                  pos_carry_q;  // stepped past the largest line address
   logic           [  SCRUB_PASSES_W-1:0] passes_q;
   logic           [SCRUB_INTERVAL_W-1:0] timer_q;
   logic           [     LINE_ADDR_W-1:0] line_q;
@@ -77,7 +78,7 @@ module qdc_scrub
 
   assign start = (state_q == ST_WAIT) && (timer_q == '0) && regs_scrub_cfg_i.enable
       && ref_scrub_init_done_i && !phy_fatal_i;
-  assign wrap = |(pos_q & capacity_mask_q);
+  assign wrap = pos_carry_q || |(pos_q & capacity_mask_q);
   assign line = wrap ? '0 : pos_q;
   assign result = (state_q == ST_CHECK) && dec_out_i.valid && (dec_out_i.tag.kind == RTAG_SCRUB);
   assign corrected = dec_out_i.ce && !dec_out_i.ue;
@@ -124,14 +125,17 @@ module qdc_scrub
   end
 
   // WALK POSITION
-  // A SCRUB_POS write wins over the step of the same cycle.
+  // A SCRUB_POS write wins over the step of the same cycle. With the largest capacity the step
+  // past the last line leaves LINE at 0, and the carry makes the next read count the pass.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q <= '0;
+      pos_q       <= '0;
+      pos_carry_q <= 1'b0;
     end else if (regs_scrub_cfg_i.pos_write) begin
-      pos_q <= regs_scrub_cfg_i.pos;
+      pos_q       <= regs_scrub_cfg_i.pos;
+      pos_carry_q <= 1'b0;
     end else if (start) begin
-      pos_q <= line + 1'b1;
+      {pos_carry_q, pos_q} <= {1'b0, line} + 1'b1;
     end
   end
 

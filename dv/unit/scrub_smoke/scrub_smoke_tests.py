@@ -189,3 +189,32 @@ async def test_scrub_keeps_host_writes(dut):
         await env.wait([read])
         assert read.data == expected, f"line {line:#x} reads wrong"
     assert await env.reg_read(REG_INT_STATUS) & INT_UE == 0
+
+
+async def walk_across_end(dut, config, first):
+    """Scrubs from the line `first` to the capacity and on, and returns the environment once line 1 is read."""
+    env = TopEnv(dut, config, SEED + 2)
+    await env.start()
+    await env.bring_up()
+    scrub = dut.u_scrub
+    since = env.cycle
+    await configure(env, True, interval=0, pos=first)
+    await wait_until(env, lambda: value_of(scrub.passes_q) == 1 and value_of(scrub.pos_q) == 2, 5000, "wrap to line 1")
+    await configure(env, False)
+    await wait_until(env, lambda: value_of(scrub.state_q) == SCRUB_WAIT, 2000, "end of the last scrub")
+    await env.cycles(50)
+    for line in list(range(first, config.capacity)) + [0, 1]:
+        assert commands_to(env, config.decode(line), CMD_RD, since), f"line {line:#x} was not read"
+    assert value_of(scrub.passes_q) == 1
+    return env
+
+
+@cocotb.test()
+async def test_scrub_wraps_at_capacity(dut):
+    await walk_across_end(dut, Config(row_bits=10, two_ranks=False), (1 << 22) - 3)
+
+
+@cocotb.test()
+async def test_scrub_wraps_at_largest_capacity(dut):
+    await walk_across_end(dut, Config(), (1 << 29) - 2)
+
