@@ -501,7 +501,11 @@ module qdc_scheduler
       pre_pick.pre = 1'b1;
       pre_pick.bank = idle_bank;
     end
-    if (pre_pick.pre) begin
+    // A scrub ACT names its own row. The select is early, because a scrub row pick goes only
+    // when neither queue has one.
+    if (scrub_row_go && !scrub_pre_s1a) begin
+      pre_pick.row = scrub_entry.row;
+    end else begin
       pre_pick.row = tc_bank_state_i[pre_pick.bank].row;
     end
     pre_pick.valid = pre_pick.valid && pick_enable
