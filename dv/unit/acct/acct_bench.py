@@ -132,7 +132,8 @@ class AcctBench:
             self.issue_log.append((cycle, lane, issue))
             if lane == 0 and issue.cmd in (CMD_RD, CMD_WR) and not (issue.scrub and issue.cmd == CMD_RD):
                 self._charge(issue.part, cycle, COLUMN_COST)
-            elif lane in (1, 2) and issue.cmd == CMD_ACT:
+            # Row commands of scrub reads and of the scrub write-back come with the charged bit clear
+            elif lane in (1, 2) and issue.cmd == CMD_ACT and issue.charged:
                 self._charge(issue.part, cycle, self.acct.act_cost)
                 self.acts[issue.part].append(cycle)
             elif lane in (1, 2) and issue.cmd == CMD_PRE and issue.charged:
