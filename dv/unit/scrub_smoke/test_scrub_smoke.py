@@ -13,9 +13,6 @@ BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve() / "unit_
 FILELIST = Path(os.environ.get("QDC_FILELIST", REPO / "rtl" / "qdc_ddrc.f"))
 TOP = "qdc_ddrc"
 
-# Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {}
-
 if str(DV) not in sys.path:
     sys.path.insert(0, str(DV))
 
