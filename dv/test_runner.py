@@ -123,8 +123,6 @@ KNOWN_ISSUES = {
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
-    "test_ecc_scrub_device_failure": "patrol scrub not on this branch",
-    "test_ecc_scrub_meets_host_writes": "patrol scrub not on this branch",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
