@@ -92,6 +92,9 @@ TESTS = {
         "test_act_burst_after_refresh",
         "test_phy_fatal_with_write_queue_full",
     ],
+    "test_kill": [
+        "test_write_batch_under_read_stream",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
