@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs) against the unit and top-level tests.
 
-draw: picks lines with shuf from the RTL of each unit, half in control logic, and appends rows to
-      mutants/table.tsv. Existing rows are never rewritten.
-run:  applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
-      the copy, and fails when a mutant survives without a waiver.
+draw:  picks lines with shuf from the RTL of each unit, half in control logic, and appends rows to
+       mutants/table.tsv. Existing rows are never rewritten.
+run:   applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
+       the copy, and fails when a mutant survives without a waiver or does not build. A row whose test is an
+       eqy run is a proof of equivalence and passes only when eqy proves it.
 """
 import argparse
 import concurrent.futures
@@ -14,6 +15,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import zlib
 from pathlib import Path
 
@@ -22,6 +24,13 @@ TABLE = ROOT / "mutants" / "table.tsv"
 UNITS = ROOT / "mutants" / "units.tsv"
 BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
+TOP_RUNNER = "dv/test_runner.py"
+TOP_EXECUTABLE = "qdc_ddrc"
+
+# Compiler speed settings of the top-level mutant builds. The Verilator flags and defines stay those of
+# dv/test_runner.py. Unoptimized code compiles about three times faster, and the killer tests are short.
+MUTANT_OPT = "OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0"
+BASE = "base"
 
 # Fixed operator list: (name, pattern, replacement). The first match on the line is replaced.
 OPERATORS = [
@@ -145,39 +154,118 @@ def draw(args):
     print(f"drew {len(added)} mutants into {TABLE.relative_to(ROOT)}")
 
 
-def run_one(row, timeout):
-    """Returns one of: killed, survived, waived, not built, time-out, line gone."""
-    work = BUILD / row["id"]
+def is_top_level(row):
+    return TOP_RUNNER in row["test"]
+
+
+def is_proof(row):
+    return row["test"].startswith("eqy ")
+
+
+def compile_env():
+    """Make variables and ccache settings for a top-level mutant build."""
+    env = {"MAKEFLAGS": MUTANT_OPT}
+    if shutil.which("ccache"):
+        # Only the generated files a mutant changes compile again, so every mutant shares one cache.
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", str(BUILD / "ccache")),
+                   CCACHE_NOHASHDIR="true", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime",
+                   CCACHE_MAXSIZE="8G")
+    return env
+
+
+def apply(row, work):
+    """Copies rtl/ under work with the row's line replaced, or unchanged without a row. False when the line is
+    gone."""
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    target = work / "rtl" / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return "line gone"
-    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-    lines[number - 1] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
     filelist = work / "rtl" / "qdc_ddrc.f"
     filelist.write_text("".join(str(work / item.strip()) + "\n"
                                 for item in (ROOT / "rtl" / "qdc_ddrc.f").read_text().splitlines()
                                 if item.strip()))
-    env = dict(os.environ, QDC_RTL_DIR=str(work / "rtl"), QDC_BUILD_DIR=str(work / "sim"),
-               QDC_FILELIST=str(filelist))
+    if row is None:
+        return True
+    target = work / "rtl" / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        return False
+    indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return True
+
+
+def failure_reason(work):
+    """First testbench assertion or checker message of a killed mutant's simulation logs."""
+    pattern = re.compile(r"AssertionError: .*|Assertion failed.*|%Error: .*")
+    for log in sorted((work / "sim" / "runs").glob("*/sim.log")):
+        for line in log.read_text(errors="replace").splitlines():
+            found = pattern.search(line)
+            if found:
+                return found.group(0)[:160]
+    return ""
+
+
+def copy_env(work):
+    return dict(os.environ, QDC_RTL_DIR=str(work / "rtl"), QDC_BUILD_DIR=str(work / "sim"),
+                QDC_FILELIST=str(work / "rtl" / "qdc_ddrc.f"))
+
+
+def run_base(rows, timeout):
+    """Builds the unchanged top level with the mutant compiler settings and runs every top-level killer test on
+    it. A killer that fails here would count any mutant as killed. Returns the failed commands."""
+    work = BUILD / BASE
+    apply(None, work)
+    env = dict(copy_env(work), **compile_env())
+    failed = []
+    for command in sorted({row["test"] for row in rows}):
+        try:
+            result = subprocess.run(["bash", "-c", command], cwd=ROOT, env=env,
+                                    capture_output=True, text=True, timeout=timeout)
+            with open(work / "test.log", "a") as log:
+                log.write(result.stdout + result.stderr)
+            if result.returncode != 0:
+                failed.append(command)
+        except subprocess.TimeoutExpired:
+            failed.append(command)
+        # Later commands reuse the build.
+        env["QDC_REUSE_BUILD"] = "1"
+    return failed
+
+
+def run_one(row, timeout, base_done=None):
+    """Returns (outcome, detail). Outcomes: killed, survived, waived, equivalent, not proved, not built,
+    time-out, line gone."""
+    work = BUILD / row["id"]
+    if not apply(row, work):
+        return "line gone", ""
+    env = copy_env(work)
+    if is_top_level(row):
+        env.update(compile_env())
+        # The unchanged build fills the compiler cache first, so a mutant compiles only the files it changes.
+        if base_done is not None:
+            base_done.wait()
     try:
         result = subprocess.run(["bash", "-c", row["test"]], cwd=ROOT, env=env,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        return "time-out"
+        return "time-out", ""
     output = result.stdout + result.stderr
     (work / "test.log").write_text(output)
-    # Verilator ends a failed compile with "Exiting due to"; a failed assertion at run time is a kill.
+    if is_proof(row):
+        proved = result.returncode == 0 and "Successfully proved designs equivalent" in output
+        return ("equivalent", "") if proved else ("not proved", "")
+
+    # Verilator ends a failed compile with "Exiting due to". A top-level build that left no simulator failed in
+    # the C++ compile. A failed check or watchdog at run time is a kill.
     if "Exiting due to" in output:
-        return "not built"
+        return "not built", ""
+    if is_top_level(row) and not (work / "sim" / TOP_EXECUTABLE).exists():
+        return "not built", ""
     if result.returncode != 0:
-        return "killed"
-    return "waived" if row["waiver"] else "survived"
+        return "killed", failure_reason(work)
+    return ("waived", "") if row["waiver"] else ("survived", "")
 
 
 def run(args):
@@ -185,22 +273,41 @@ def run(args):
     units = unit_files()
     enabled = {unit for unit, info in units.items() if info["enabled"] == "yes"}
     chosen = [row for row in rows
-              if row["unit"] in enabled and (not args.only or row["id"] in args.only)]
-    skipped = [row["id"] for row in rows if row["unit"] not in enabled]
+              if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
+    skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
+
+    # The unchanged top level builds and runs its killers beside the unit mutants, then the top-level mutants run.
+    top_rows = [row for row in chosen if is_top_level(row)]
+    chosen = [row for row in chosen if not is_top_level(row)] + top_rows
+    base_done = threading.Event()
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout)), chosen)
-        for row, outcome in outcomes:
+        base = pool.submit(run_base, top_rows, args.timeout) if top_rows else None
+        if base is not None:
+            base.add_done_callback(lambda _: base_done.set())
+        else:
+            base_done.set()
+        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout, base_done)), chosen)
+        for row, (outcome, detail) in outcomes:
             counts[outcome] = counts.get(outcome, 0) + 1
-            note = f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})" if outcome != "killed" else ""
-            waiver = f": {row['waiver']}" if outcome == "waived" else ""
-            print(f"{row['id']} {row['unit']} {outcome}{waiver}{note}")
+            if outcome == "killed":
+                note = f": {detail}" if detail else ""
+            elif outcome == "waived":
+                note = f": {row['waiver']}"
+            elif outcome == "equivalent":
+                note = f" ({row['test']})"
+            else:
+                note = f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})"
+            print(f"{row['id']} {row['unit']} {outcome}{note}", flush=True)
+        base_failed = base.result() if base is not None else []
+    for command in base_failed:
+        print(f"killer fails on the unchanged design, so its kills do not count: {command}")
     if skipped:
         print(f"not run, unit tests not yet in CI: {' '.join(skipped)}")
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'none run'}")
-    failed = sum(count for outcome, count in counts.items() if outcome not in ("killed", "waived"))
-    return 1 if failed or not chosen else 0
+    failed = sum(count for outcome, count in counts.items() if outcome not in ("killed", "waived", "equivalent"))
+    return 1 if failed or base_failed or not chosen else 0
 
 
 def main():
@@ -212,7 +319,7 @@ def main():
     draw_parser.add_argument("--unit", help="draw only in this unit, to replace a row whose line is gone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--timeout", type=int, default=1800)
     # Each mutant builds its own simulator, so at most four build at once.
     run_parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 2))
     args = parser.parse_args()
