@@ -93,6 +93,8 @@ TESTS = {
         "test_phy_fatal_with_write_queue_full",
     ],
     "test_kill": [
+        "test_line_round_trips",
+        "test_return_buffer_full_release",
         "test_write_batch_under_read_stream",
     ],
 }
