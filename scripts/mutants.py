@@ -198,7 +198,7 @@ def apply(row, work):
 
 def failure_reason(work):
     """First testbench assertion or checker message of a killed mutant's simulation logs."""
-    pattern = re.compile(r"AssertionError: .*|Assertion failed.*|%Error: .*")
+    pattern = re.compile(r"AssertionError: .*|\w*Mismatch: .*|Assertion failed.*|%Error: .*")
     for log in sorted((work / "sim" / "runs").glob("*/sim.log")):
         for line in log.read_text(errors="replace").splitlines():
             found = pattern.search(line)
