@@ -119,11 +119,26 @@ two rows, against three times its mean latency with the others idle. Both target
 | isolation, all-bank refresh (reported, not a target) | 93.8 cycles | 144 cycles |
 
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
-`scripts/mutants.py`) to a copy of `rtl/` and runs its unit's tests against it. The table holds 39 rows. The 26 rows
-of the queue, timing-checker, ECC and PHY, refresh, register, accounting and tracker units run in CI. 25 are
-killed and one is waived: M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the
-order only on an exact tie at that value, so no port-level test can see it. Four rows whose lines were rewritten
-left the table and four rows were drawn in their units in their place, and nine rows were drawn for the accounting,
+`scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. A front-end or scheduler mutant needs
+a top-level simulator of its own. It is built with the Verilator flags and defines of `dv/test_runner.py` and
+compiled at -O0 through ccache, so a mutant recompiles only the generated files its line changes. The unchanged
+design is built the same way first, and every top-level killer must pass on it, because a killer that failed there
+would count every mutant as killed. A build error or a wall-clock time-out fails the run and is never a kill.
+
+The table holds 39 rows. The 36 rows of every unit except the observability unit run in CI. 34 are killed, one is
+proved equivalent and one is waived:
+
+- M03 makes the address map clamp a row count equal to ROW_BITS_MIN to ROW_BITS_MIN, which it already is. eqy
+  proves the mutated `qdc_addr_map` equivalent to the original (`mutants/eqy/M03.eqy`, result in
+  `mutants/eqy/M03.log`), and `make mutants` runs the proof again.
+- M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the order only on an exact tie
+  at that value, so no port-level test can see it.
+
+The front-end and scheduler rows are killed by short directed tests in `dv/tests/test_kill.py` whose watchdogs are
+a few hundred cycles, so a mutant that stops traffic fails quickly. The observability rows (M42 to M44) are not run
+in CI. The register unit test kills M42 and M43 but not M44, and the unit waits for top-level tests of the error log
+and the counters. Four rows whose lines were rewritten left
+the table and four rows were drawn in their units in their place, and nine rows were drawn for the accounting,
 tracker and observability units. Rows whose lines only moved keep their text with the new line number.
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
