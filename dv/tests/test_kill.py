@@ -12,7 +12,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 
 # Watchdogs of the tests below. A lone request completes in well under 100 cycles, and a refresh adds tRFC.
 REQUEST_LIMIT = 400
-RD_HOST_ENTRIES = 60
+RD_HOST_ENTRIES = 60  # return buffer entries, one per host read index
 
 # LINE ROUND TRIPS
 
@@ -92,7 +92,8 @@ async def test_write_batch_under_read_stream(dut):
 
     # Reads of partition 0 sweep columns 0 to 63 and writes of partition 1 columns 64 to 127 of the same rows
     read_lines = [config.encode(0, bg, ba, 0x5, col) for col in range(64) for ba in (0, 1) for bg in range(NUM_BG)]
-    write_lines = [config.encode(0, bg, ba, 0x5, col) for col in range(64, 128) for ba in (0, 1) for bg in range(NUM_BG)]
+    write_lines = [config.encode(0, bg, ba, 0x5, col)
+                   for col in range(64, 128) for ba in (0, 1) for bg in range(NUM_BG)]
     stream = ReadStream(env, read_lines, part=0, depth=8)
     stream_task = cocotb.start_soon(stream.run())
     await wait_until(env, lambda: sum(1 for c in env.device.trace if c.code == CMD_RD) >= 32, 2000,
