@@ -196,10 +196,10 @@ def apply(row, work):
     return True
 
 
-def failure_reason(work):
-    """First testbench assertion or checker message of a killed mutant's simulation logs."""
-    pattern = re.compile(r"AssertionError: .*|\w*Mismatch: .*|Assertion failed.*|%Error: .*")
-    for log in sorted((work / "sim" / "runs").glob("*/sim.log")):
+def failure_reason(work, logs):
+    """First testbench assertion, scoreboard mismatch, watchdog or checker message in the logs."""
+    pattern = re.compile(r"AssertionError: .*|\w*Mismatch: .*|SimTimeoutError.*|Assertion failed.*|%Error: .*")
+    for log in logs:
         for line in log.read_text(errors="replace").splitlines():
             found = pattern.search(line)
             if found:
@@ -236,7 +236,7 @@ def run_base(rows, timeout):
 
 def run_one(row, timeout, base_done=None):
     """Returns (outcome, detail). Outcomes: killed, survived, waived, equivalent, not proved, not built,
-    time-out, line gone."""
+    no check failed, time-out, line gone."""
     work = BUILD / row["id"]
     if not apply(row, work):
         return "line gone", ""
@@ -261,10 +261,16 @@ def run_one(row, timeout, base_done=None):
     # the C++ compile. A failed check or watchdog at run time is a kill.
     if "Exiting due to" in output:
         return "not built", ""
-    if is_top_level(row) and not (work / "sim" / TOP_EXECUTABLE).exists():
+    if not is_top_level(row):
+        if result.returncode != 0:
+            return "killed", failure_reason(work, [work / "test.log"])
+        return ("waived", "") if row["waiver"] else ("survived", "")
+    if not (work / "sim" / TOP_EXECUTABLE).exists():
         return "not built", ""
     if result.returncode != 0:
-        return "killed", failure_reason(work)
+        # A top-level test that failed without a check of its own, a crash for example, kills nothing.
+        reason = failure_reason(work, sorted((work / "sim" / "runs").glob("*/sim.log")))
+        return ("killed", reason) if reason else ("no check failed", "")
     return ("waived", "") if row["waiver"] else ("survived", "")
 
 
