@@ -274,6 +274,16 @@ def run_one(row, timeout, base_done=None):
     return ("waived", "") if row["waiver"] else ("survived", "")
 
 
+def describe(row, outcome, detail):
+    if outcome == "killed":
+        return f": {detail}" if detail else ""
+    if outcome == "waived":
+        return f": {row['waiver']}"
+    if outcome == "equivalent":
+        return f" ({row['test']})"
+    return f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})"
+
+
 def run(args):
     rows = read_table()
     units = unit_files()
@@ -282,30 +292,41 @@ def run(args):
               if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
     skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
 
-    # The unchanged top level builds and runs its killers beside the unit mutants, then the top-level mutants run.
+    # The unchanged top level builds and runs its killers beside the unit mutants. A free worker then takes a
+    # top-level mutant when the control build is done, and a unit mutant otherwise.
     top_rows = [row for row in chosen if is_top_level(row)]
-    chosen = [row for row in chosen if not is_top_level(row)] + top_rows
+    unit_rows = [row for row in chosen if not is_top_level(row)]
     base_done = threading.Event()
-    counts = {}
+    lock = threading.Lock()
+    results = {}
+
+    def worker():
+        while True:
+            with lock:
+                if top_rows and (base_done.is_set() or not unit_rows):
+                    row = top_rows.pop(0)
+                elif unit_rows:
+                    row = unit_rows.pop(0)
+                else:
+                    return
+            outcome, detail = run_one(row, args.timeout, base_done)
+            with lock:
+                results[row["id"]] = (outcome, detail)
+                print(f"{row['id']} {row['unit']} {outcome}{describe(row, outcome, detail)}", flush=True)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = pool.submit(run_base, top_rows, args.timeout) if top_rows else None
+        base = pool.submit(run_base, list(top_rows), args.timeout) if top_rows else None
         if base is not None:
             base.add_done_callback(lambda _: base_done.set())
         else:
             base_done.set()
-        outcomes = pool.map(lambda row: (row, run_one(row, args.timeout, base_done)), chosen)
-        for row, (outcome, detail) in outcomes:
-            counts[outcome] = counts.get(outcome, 0) + 1
-            if outcome == "killed":
-                note = f": {detail}" if detail else ""
-            elif outcome == "waived":
-                note = f": {row['waiver']}"
-            elif outcome == "equivalent":
-                note = f" ({row['test']})"
-            else:
-                note = f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})"
-            print(f"{row['id']} {row['unit']} {outcome}{note}", flush=True)
+        workers = [pool.submit(worker) for _ in range(args.jobs)]
+        for done in workers:
+            done.result()
         base_failed = base.result() if base is not None else []
+    counts = {}
+    for outcome, _ in results.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
     for command in base_failed:
         print(f"killer fails on the unchanged design, so its kills do not count: {command}")
     if skipped:
