@@ -73,6 +73,7 @@ async def test_return_buffer_full_release(dut):
         assert read.data == env.tlm.newest(line), f"line {line:#x} read with the return buffer full"
     await env.drain(limit=REQUEST_LIMIT)
 
+
 # WRITE BATCH UNDER A READ STREAM
 
 # A batch entered at WM_HIGH may first wait for a read phase of up to WM_HIGH - WM_LOW RDs. The stream keeps reads
