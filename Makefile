@@ -32,8 +32,10 @@ test-unit:
 test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py
 
+# Mutants run at once. A top-level mutant runs make -j4 for its own simulator.
+MUTANT_JOBS ?= 4
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 model:
 	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples
