@@ -103,6 +103,11 @@ TESTS = {
         "test_ecc_threshold_and_log_clear",
         "test_ecc_core_reset_clears_log",
     ],
+    "test_kill": [
+        "test_line_round_trips",
+        "test_return_buffer_full_release",
+        "test_write_batch_under_read_stream",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
