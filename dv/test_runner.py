@@ -8,7 +8,8 @@ from cocotb_tools.runner import get_results, get_runner
 
 DV = Path(__file__).resolve().parent
 REPO = DV.parent
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / "dv_top")).resolve()
+COVERAGE = os.environ.get("QDC_COVERAGE") == "1"  # line and user coverage, built in a folder of its own
+BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / ("coverage/dv_top" if COVERAGE else "dv_top"))).resolve()
 FILELIST = Path(os.environ.get("QDC_FILELIST", REPO / "rtl" / "qdc_ddrc.f"))
 SEED = int(os.environ.get("QDC_SEED", "1"))
 RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
@@ -195,8 +196,9 @@ def sim_build():
                 "-MAKEFLAGS",
                 "OPT_SLOW=-O0",
                 "--build-jobs",
-                str(os.cpu_count() or 2),
-            ],
+                str(2 if COVERAGE else os.cpu_count() or 2),
+            ]
+            + (["--coverage-line", "--coverage-user"] if COVERAGE else []),
             timescale=("1ns", "1ps"),
         )
         fcntl.flock(lock, fcntl.LOCK_UN)
@@ -217,7 +219,8 @@ def run_case(sim_build, module, testcase):
         build_dir=BUILD,
         test_dir=test_dir,
         seed=SEED,
-        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED + 1}"] + EXTRA_PLUSARGS,
+        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED + 1}"] + EXTRA_PLUSARGS
+        + ([f"+verilator+coverage+file+{test_dir / 'coverage.dat'}"] if COVERAGE else []),
         extra_env={
             "QDC_SEED": str(SEED),
             "QDC_RESULTS": str(BUILD / "results.txt"),

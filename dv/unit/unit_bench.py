@@ -7,11 +7,13 @@ from cocotb_tools.runner import get_results, get_runner
 
 REPO = Path(__file__).resolve().parents[2]
 RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
-BUILD_ROOT = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve()
+COVERAGE = os.environ.get("QDC_COVERAGE") == "1"  # line and user coverage, built in a folder of its own
+BUILD_ROOT = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / ("coverage" if COVERAGE else ""))).resolve()
 
 # Submodules are found by file name in the RTL folder. Two compile jobs let several mutant builds share the machine.
 VERILATOR_ARGS = ["-y", str(RTL), "--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"]
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def checkers(pattern):
@@ -51,7 +53,10 @@ class UnitBench:
     def run(self, test_filter, results_name):
         runner = get_runner("verilator")
         runner.build(sources=self.sources, hdl_toplevel=self.top, build_dir=self.build_dir,
-                     parameters=self.parameters, build_args=VERILATOR_ARGS, timescale=("1ns", "1ps"))
+                     parameters=self.parameters, build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []),
+                     timescale=("1ns", "1ps"))
+        # Each run writes its own coverage file beside its results, so runs of one build never overwrite each other.
+        coverage_file = self.build_dir / results_name.replace(".xml", ".dat").replace("results", "coverage")
         results = runner.test(
             hdl_toplevel=self.top,
             test_module=self.test_module,
@@ -59,7 +64,8 @@ class UnitBench:
             build_dir=self.build_dir,
             results_xml=str(self.build_dir / results_name),
             seed=1,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.random_seed}"],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.random_seed}"]
+            + ([f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []),
             extra_env=self.extra_env,
             test_filter=test_filter,
         )
