@@ -106,5 +106,22 @@ module qdc_ecc_log_checker
       regs_log_threshold_i
   )) && (log_regs_o.ce_count != '0));
 
+  // COVER POINTS
+  c_corrected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_i.valid && dec_out_i.ce);
+
+  c_uncorrectable :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    dec_out_i.valid && dec_out_i.ue);
+
+  c_lost :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) dec_log_lost_i);
+
+  c_ce_threshold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $rose(
+      log_regs_ce_threshold_o
+  ));
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

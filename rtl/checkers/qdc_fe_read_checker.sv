@@ -130,5 +130,12 @@ module qdc_fe_read_checker
     rb_fe_release_valid_i |-> rb_fe_release_idx_i < RQ_IDX_W'(RQ_HOST)
         && !free_q[rb_fe_release_idx_i]);
 
+  // COVER POINTS
+  c_read_held :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) hold_valid_q && !ar_take);
+
+  c_read_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) ar_take && head_error);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

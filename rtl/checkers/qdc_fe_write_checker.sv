@@ -166,5 +166,21 @@ module qdc_fe_write_checker
   a_entry_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) aw_install |-> free_base != '0);
 
+  // COVER POINTS
+  c_aw_before_w :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    aw_hold_valid_q && !w_hold_valid_q);
+
+  c_w_before_aw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    w_hold_valid_q && !aw_hold_valid_q);
+
+  c_write_error :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    write_take && (pair_resp != 2'b00));
+
+  c_write_after_fatal :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) write_take && phy_fatal_i);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

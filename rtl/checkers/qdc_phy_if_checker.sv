@@ -174,5 +174,9 @@ module qdc_phy_if_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (!phy_fatal_o && phy_rddata_valid_i && due_q[0]) |=> phy_dec_burst_o.valid);
 
+  // COVER POINTS
+  c_phy_fatal :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $rose(phy_fatal_o));
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -237,5 +237,20 @@ module qdc_refresh_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !ref_sched_init_done_o |-> (ref_sched_block_o == '0));
 
+  // COVER POINTS
+  c_refresh_urgent :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) unit_urgent_i != '0);
+
+  c_refresh_postponed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    job_start_i && !job_rfm_i && (job_owed > 1));
+
+  c_refresh_pulled_in :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    job_start_i && !job_rfm_i && (job_owed < 0));
+
+  c_rfm :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) job_start_i && job_rfm_i);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

@@ -302,4 +302,22 @@ module qdc_write_queue_checker
 
   /* verilator lint_on SYNCASYNCNET */
 
+  // COVER POINTS
+  c_merge :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    install && (merge_onehot != '0));
+
+  c_fill :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) fill_load_onehot != '0);
+
+  c_fill_abort :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) fill_abort_onehot != '0);
+
+  c_forward :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    wq_rb_fwd_o.valid && rb_wq_fwd_ready_i);
+
+  c_fatal_discard :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) fatal_discard != '0);
+
 endmodule
