@@ -2,7 +2,7 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top mutants model synth clean
+.PHONY: ci lint elab test test-unit test-top coverage mutants model synth clean
 
 ci: lint elab test mutants
 
@@ -31,6 +31,25 @@ test-unit:
 
 test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py
+
+# Line, branch and cover-property coverage of the RTL, built in build/coverage. Not part of CI.
+# Unit benches without the coverage switch (ECC and PHY, registers, smoke tests) are left out.
+COVERAGE_JOBS ?= 3
+COVERAGE_UNIT_TESTS = dv/unit/queues/test_queues.py \
+	dv/unit/acct/test_acct.py \
+	dv/unit/timing/test_timing.py \
+	dv/unit/tracker/test_tracker.py
+
+# Stale results and coverage files are removed first, so that a test which no longer runs shows as a missing file.
+# The report runs even when a test fails, and the target then fails.
+coverage:
+	if [ -d build/coverage ]; then find build/coverage \( -name 'coverage*.dat' -o -name 'results*.xml' \) -delete; fi
+	status=0; \
+	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) --dist loadfile \
+		$(COVERAGE_UNIT_TESTS) || status=1; \
+	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) dv/test_runner.py || status=1; \
+	$(PYTHON) scripts/coverage.py || status=1; \
+	exit $$status
 
 mutants:
 	$(PYTHON) scripts/mutants.py run
