@@ -24,6 +24,7 @@ UNIT_BUILDS = ("unit_queues", "unit_timing", "unit_tracker", "unit_acct_vt32", "
 TOP_BUILD = "dv_top"
 EXCLUDED_FOLDERS = ("rtl/checkers/", "rtl/asap7/")  # assertions and macro models are not the design
 BLOCKS_LISTED = 30
+POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 class CoverageError(Exception):
@@ -54,6 +55,12 @@ def coverage_files(run):
     for path in sorted(files):
         if not path.is_file() or path.stat().st_size == 0:
             problems.append(f"missing coverage file {path.relative_to(ROOT)}")
+            continue
+        with open(path, errors="replace") as handle:
+            header = handle.readline()
+            first = handle.readline()
+        if not header.startswith("# SystemC::Coverage") or not POINT.match(first.rstrip("\n")):
+            problems.append(f"{path.relative_to(ROOT)} is not a Verilator coverage file")
     return sorted(files), problems
 
 
@@ -69,9 +76,6 @@ def annotate(merged, folder):
     result = subprocess.run(command, capture_output=True, text=True)
     if result.returncode != 0:
         raise CoverageError(f"verilator_coverage could not annotate: {result.stderr.strip()}")
-
-
-POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 
 def read_points(merged):
@@ -286,7 +290,7 @@ def report(run, target, out):
     write(f"Largest uncovered blocks ({BLOCKS_LISTED} shown)")
     for size, name, first, last, text in uncovered_blocks(figures)[:BLOCKS_LISTED]:
         where = f"{first}" if first == last else f"{first}-{last}"
-        write(f"  {name}:{where:<10} {size:>4}  {text[:70]}")
+        write(f"  {name + ':' + where:<36} {size:>4}  {text[:70]}")
     write("")
 
     write(f"Waivers ({len(waivers)})")
@@ -299,13 +303,13 @@ def report(run, target, out):
     write(f"Uncovered branches ({len(missed_branches)})")
     for name, line, arm in missed_branches:
         text = (ROOT / name).read_text().splitlines()
-        write(f"  {name}:{line:<5} {arm:<9} {text[line - 1].strip()[:70] if line <= len(text) else ''}")
+        write(f"  {name + ':' + str(line):<36} {arm:<9}  {text[line - 1].strip()[:70] if line <= len(text) else ''}")
     write("")
 
     covers = cover_properties(points)
     write(f"Cover properties ({sum(1 for count in covers.values() if count)} of {len(covers)} reached)")
     for (name, line, arm), count in sorted(covers.items()):
-        write(f"  {name}:{line:<5} {count:>10}  {arm}")
+        write(f"  {name + ':' + str(line):<46} {count:>8}  {arm}")
     write("")
 
     failures = []
