@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Merge the coverage files of a QDC_COVERAGE=1 test run, report line and branch coverage of the RTL per unit and
-file, apply dv/coverage_waivers.tsv, list the cover properties, and fail under the target.
-
-The run folder must hold one coverage file for every cocotb results file, for every top-level test and for every
-unit bench of the coverage target. A missing or unreadable file fails the check; it never counts as zero.
-"""
+"""Line, branch and cover-property coverage of the RTL from a QDC_COVERAGE=1 run."""
 import argparse
 import csv
 import importlib.util
@@ -41,7 +36,8 @@ def top_level_cases():
 
 
 def coverage_files(run):
-    """Every coverage file the run must hold, with the problems found."""
+    """Every coverage file the run must hold, with the problems found. A missing or unreadable file fails the
+    check and never counts as zero."""
     problems = []
     files = set()
     for results in sorted(run.rglob("results*.xml")):
