@@ -24,8 +24,7 @@ UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/acct_smoke/test_part_acct_smoke.py \
 	dv/unit/acct/test_acct.py \
 	dv/unit/timing/test_timing.py \
-	dv/unit/tracker/test_tracker.py \
-	dv/unit/scrub_smoke/test_scrub_smoke.py
+	dv/unit/tracker/test_tracker.py
 
 test-unit:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto --dist loadfile $(UNIT_TESTS)

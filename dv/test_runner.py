@@ -104,6 +104,12 @@ TESTS = {
         "test_ecc_threshold_and_log_clear",
         "test_ecc_core_reset_clears_log",
     ],
+    "test_scrub_smoke": [
+        "test_scrub_corrects_stored_error",
+        "test_scrub_keeps_host_writes",
+        "test_scrub_wraps_at_capacity",
+        "test_scrub_wraps_at_largest_capacity",
+    ],
     "test_kill": [
         "test_line_round_trips",
         "test_return_buffer_full_release",

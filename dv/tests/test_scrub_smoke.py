@@ -1,7 +1,6 @@
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
 
 from qdc_tb import ecc_ref
 from qdc_tb.device_model import CMD_RD, CMD_WR
@@ -21,25 +20,17 @@ SCRUB_WAIT = 0  # states of qdc_scrub
 SCRUB_CHECK = 3
 SCRUB_WRITE = 4
 
-# qdc_scrub_cfg_t, most significant field first: enable, interval[23:0], pos_write, pos[28:0]
-POS_W = 29
-INTERVAL_LSB = POS_W + 1
-
-
-def scrub_cfg(enable, interval=0, pos=None):
-    value = int(enable) << (INTERVAL_LSB + 24) | interval << INTERVAL_LSB
-    if pos is not None:
-        value |= 1 << POS_W | pos
-    return value
+REG_SCRUB_CTRL = 0x120
+REG_SCRUB_INTERVAL = 0x124
+REG_SCRUB_POS = 0x128
 
 
 async def configure(env, enable, interval=0, pos=None):
-    """Deposits the scrub configuration that the register file will drive, with a one-cycle SCRUB_POS write."""
-    env.dut.regs_scrub_cfg.value = scrub_cfg(enable, interval, pos)
-    await RisingEdge(env.dut.clk)
+    """Programs the scrub registers, the line of the next scrub read first."""
     if pos is not None:
-        env.dut.regs_scrub_cfg.value = scrub_cfg(enable, interval)
-        await RisingEdge(env.dut.clk)
+        await env.reg_write(REG_SCRUB_POS, pos)
+    await env.reg_write(REG_SCRUB_INTERVAL, interval)
+    await env.reg_write(REG_SCRUB_CTRL, int(enable))
 
 
 def dram_address(key):
