@@ -92,6 +92,22 @@ TESTS = {
         "test_act_burst_after_refresh",
         "test_phy_fatal_with_write_queue_full",
     ],
+    "test_counters": [
+        "test_counters_against_traffic",
+        "test_capped_cycles",
+        "test_max_read_latency",
+        "test_max_read_latency_saturates",
+        "test_counter_registers",
+    ],
+    "test_scrub": [
+        "test_scrub_corrects_single_device",
+        "test_scrub_host_write_before_write_back",
+        "test_scrub_uncorrectable_left_in_place",
+        "test_scrub_walk_wraps_and_moves",
+        "test_scrub_enable_and_interval",
+        "test_scrub_not_charged",
+        "test_scrub_with_host_traffic",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
@@ -112,6 +128,15 @@ KNOWN_ISSUES = {
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
+    "test_max_read_latency": "the MAX_RD_LAT counter is not built, so its counter words give PSLVERR",
+    "test_max_read_latency_saturates": "the MAX_RD_LAT counter is not built, so its counter words give PSLVERR",
+    "test_scrub_corrects_single_device": "patrol scrub not on this branch",
+    "test_scrub_host_write_before_write_back": "patrol scrub not on this branch",
+    "test_scrub_uncorrectable_left_in_place": "patrol scrub not on this branch",
+    "test_scrub_walk_wraps_and_moves": "patrol scrub not on this branch",
+    "test_scrub_enable_and_interval": "patrol scrub not on this branch",
+    "test_scrub_not_charged": "patrol scrub not on this branch",
+    "test_scrub_with_host_traffic": "patrol scrub not on this branch",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -1,0 +1,353 @@
+import os
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from qdc_tb.env import Config, PartitionStream
+from qdc_tb.obs_model import (
+    ACTS,
+    CAPPED,
+    DRAM_TIME,
+    MAX_RD_LAT,
+    MAX_RD_LAT_LIMIT,
+    NUM_COUNTER_WORDS,
+    NUM_PART,
+    PERF_CLEAR,
+    READS,
+    REG_PERF_CTRL,
+    WRITES,
+    BankCharges,
+    apb_read,
+    handshake_counts,
+    max_read_latency,
+    perf_high,
+    perf_low,
+    read_counter,
+    read_counters,
+    start_env,
+)
+from qdc_tb.part_model import REG_PART_COMMIT, AcctCfg, PartCfg
+from qdc_tb.tlm import RESP_DECERR, RESP_SLVERR, STRB_ALL
+
+SEED = int(os.environ.get("QDC_SEED", "1"))
+
+# A PRE at least IDLE_TIMEOUT cycles after its bank's last ACT or column command is taken as an idle-timeout PRE
+# and any other as forced. BankCharges refuses a PRE that could be either, so the traffic keeps banks busy.
+IDLE_TIMEOUT = 255
+QUIET_CYCLES = IDLE_TIMEOUT + 64  # every idle row closed before the counters are read
+COSTS = AcctCfg(act_cost=11, pre_cost=5)
+
+# Each bank group belongs to one partition, so every command's partition is known from its bank
+GROUP_OWNER = {0: 1, 1: 3, 2: 4, 3: 7, 4: 10, 5: 15}
+ROWS = (0x10, 0x11, 0x12)
+ERROR_ONLY_PARTS = (2, 9)  # partitions that send only error requests
+
+
+def line_addr(line):
+    return line << 6
+
+
+def group_owner(rank, bg, ba):
+    return GROUP_OWNER.get(bg)
+
+
+def owned_line(env, rng, part):
+    bg = next(group for group, owner in GROUP_OWNER.items() if owner == part)
+    return env.config.encode(rng.randrange(2), bg, rng.randrange(2), rng.choice(ROWS), rng.randrange(128))
+
+
+def error_request(env, rng, part, rid):
+    """An SLVERR or DECERR read or write of one beat."""
+    kind = rng.randrange(3)
+    if kind == 0:
+        addr = line_addr(rng.randrange(env.config.capacity)) + 8
+    elif kind == 1:
+        addr = 1 << 39 | line_addr(rng.randrange(env.config.capacity))
+    else:
+        addr = line_addr(rng.randrange(env.config.capacity))
+    fields = {"size": 5} if kind == 2 else {}
+    if rng.random() < 0.5:
+        return env.read(addr, rid=rid, part=part, **fields)
+    return env.write(addr, rng.randbytes(64), wid=rid, part=part, **fields)
+
+
+async def owned_traffic(env, rng, operations, keep=12):
+    """Reads, full, partial and empty writes in the owned bank groups, with error requests mixed in."""
+    requests = []
+    owners = sorted(GROUP_OWNER.values())
+    for _ in range(operations):
+        if rng.random() < 0.08:
+            part = rng.choice(ERROR_ONLY_PARTS + tuple(owners))
+            requests.append(error_request(env, rng, part, rid=0x40 + part))
+        else:
+            part = rng.choice(owners)
+            addr = line_addr(owned_line(env, rng, part))
+            kind = rng.random()
+            if kind < 0.5:
+                requests.append(env.read(addr, rid=rng.randrange(16), part=part))
+            else:
+                strb = STRB_ALL if kind < 0.8 else (0 if kind < 0.83 else rng.randrange(1, STRB_ALL))
+                requests.append(env.write(addr, rng.randbytes(64), strb=strb, wid=rng.randrange(16), part=part))
+        while len(env.pending_ar) + len(env.pending_aw) > keep:
+            await env.cycles(1)
+    return requests
+
+
+def expected_counts(env, first_cycle=0):
+    charges = BankCharges(group_owner, env.acct.act_cost, env.acct.pre_cost, IDLE_TIMEOUT)
+    requests = [request for request in env.accepted if request.accept_cycle >= first_cycle]
+    trace = [command for command in env.device.trace if command.cycle >= first_cycle]
+    charges.replay(trace, requests, env.config.decode)
+    reads, writes = handshake_counts(requests)
+    dram_time = charges.dram_time()
+    acts = charges.acts()
+    expected = {part: {READS: reads[part], WRITES: writes[part], DRAM_TIME: dram_time[part], ACTS: acts[part],
+                       CAPPED: 0} for part in range(NUM_PART)}
+    return expected, charges
+
+
+def compare(seen, expected, what):
+    wrong = [f"PERF[{part}][{counter}] {seen[part][counter]}, expected {expected[part][counter]}"
+             for part in seen for counter in seen[part] if seen[part][counter] != expected[part][counter]]
+    assert not wrong, f"{what}: {len(wrong)} counters differ: " + "; ".join(wrong[:8])
+
+
+async def quiet(env):
+    await env.drain()
+    await env.cycles(QUIET_CYCLES)
+
+
+# READS, WRITES, DRAM TIME AND ACTS
+
+
+@cocotb.test()
+async def test_counters_against_traffic(dut):
+    config = Config(idle_timeout=IDLE_TIMEOUT)
+    env = await start_env(dut, config, acct=COSTS, seed=SEED)
+    rng = random.Random(SEED + 1000)
+    env.set_backpressure(r_ready_percent=80, b_ready_percent=80)
+    await owned_traffic(env, rng, 500)
+    await quiet(env)
+    expected, charges = expected_counts(env)
+    cocotb.log.info("first run: %d forced and %d idle PREs, %d charges", charges.forced_pres, charges.idle_pres,
+                    len(charges.charges))
+    assert charges.forced_pres > 20, "the traffic forced too few PREs to check PRE_COST"
+    assert any(expected[part][READS] for part in ERROR_ONLY_PARTS), "no error read was sent"
+    seen = await read_counters(env)
+    compare(seen, expected, "after the first run")
+
+    # CLEAR while quiet zeroes every counter, and counting goes on from zero
+    await env.reg_write(REG_PERF_CTRL, PERF_CLEAR)
+    await env.cycles(8)
+    seen = await read_counters(env)
+    compare(seen, {part: dict.fromkeys(range(CAPPED + 1), 0) for part in range(NUM_PART)}, "after PERF_CTRL.CLEAR")
+    first = env.cycle
+    await owned_traffic(env, rng, 200)
+    await quiet(env)
+    expected, _ = expected_counts(env, first)
+    seen = await read_counters(env)
+    compare(seen, expected, "after the second run")
+
+
+# CAPPED
+
+
+@cocotb.test()
+async def test_capped_cycles(dut):
+    """A partition reading row hits reaches a 10% ceiling early in each window and stays capped to its end."""
+    acct = AcctCfg(window_len=1000, act_cost=11, pre_cost=5)
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0] = PartCfg(weight=15, ceil_pct=10, reserve=16)
+    parts[1] = PartCfg(weight=1, reserve=16)
+    env = await start_env(dut, Config(idle_timeout=IDLE_TIMEOUT), parts, acct, seed=SEED, streams=True)
+    rng = random.Random(SEED + 1100)
+    owners = {0: 0, 1: 0, 2: 0, 3: 0, 4: 1, 5: 1, 6: 1, 7: 1}
+
+    def bank_owner(rank, bg, ba):
+        return owners[bg]
+
+    def stream(part, rows, ranks, banks):
+        def make(cycle):
+            line = env.config.encode(rng.randrange(ranks), 4 * part + rng.randrange(4), rng.randrange(banks),
+                                     rng.choice(rows), rng.randrange(128))
+            return env.new_request(False, line_addr(line), rid=16 * part + rng.randrange(16), part=part)
+
+        return make
+
+    # A commit with nothing staged brackets a window boundary
+    await env.reg_write(REG_PART_COMMIT, 1)
+    first_poll = lo = env.cycle
+    while True:
+        before = env.cycle
+        if not await env.reg_read(REG_PART_COMMIT) & 1:
+            break
+        lo = before
+        assert env.cycle - first_poll < 3 * acct.window_len, "PART_COMMIT still pending after three windows"
+    hi = env.cycle
+    # The capped partition reads one row per bank. The other keeps four banks busy with row misses, so none of
+    # them idles long enough for its idle timeout.
+    env.stream_map[0] = PartitionStream(stream(0, [0x20], ranks=2, banks=4))
+    env.stream_map[1] = PartitionStream(stream(1, [0x30, 0x31, 0x32, 0x33], ranks=1, banks=1))
+    windows = 3
+    await env.cycles(windows * acct.window_len)
+    env.stream_map.clear()
+    await env.drain(limit=5000)
+
+    # The window of the last command runs to its end, whatever the phase, before the count is read
+    last = max(command.cycle for command in env.device.trace)
+    window_end = hi + ((last - hi) // acct.window_len + 1) * acct.window_len
+    await env.cycles(max(0, window_end - env.cycle) + 8)
+    end = env.cycle
+    seen = await read_counters(env, parts=(0, 1, 2), counters=(DRAM_TIME, ACTS, CAPPED))
+
+    charges = BankCharges(bank_owner, acct.act_cost, acct.pre_cost, IDLE_TIMEOUT)
+    charges.replay(env.device.trace, env.accepted, env.config.decode)
+    for part in (0, 1):
+        assert seen[part][DRAM_TIME] == charges.dram_time()[part], \
+            f"DRAM_TIME of partition {part}: {seen[part][DRAM_TIME]}, expected {charges.dram_time()[part]}"
+        assert seen[part][ACTS] == charges.acts()[part], \
+            f"ACTS of partition {part}: {seen[part][ACTS]}, expected {charges.acts()[part]}"
+    assert seen[1][CAPPED] == 0 and seen[2][CAPPED] == 0, f"uncapped partitions count capped cycles: {seen}"
+
+    # The window phase is known to the bracket only, so every boundary in it is tried
+    ceiling = parts[0].ceil_pct * 8 * acct.window_len / 100
+    tolerance = 4  # cycles per window between the capping command on the lanes and the capped state
+    candidates = []
+    for boundary in range(lo, hi + 1):
+        starts = list(range(boundary, end, acct.window_len))
+        counts = charges.capped_cycles(0, ceiling, starts, acct.window_len)
+        capped_windows = sum(1 for count in counts if count)
+        candidates.append((abs(seen[0][CAPPED] - sum(counts)), boundary, counts, capped_windows))
+    error, boundary, counts, capped_windows = min(candidates)
+    cocotb.log.info("CAPPED %d, expected %s from the boundary at cycle %d (bracket %d to %d)", seen[0][CAPPED],
+                    counts, boundary, lo, hi)
+    assert capped_windows >= windows, f"the partition was capped in only {capped_windows} windows: {counts}"
+    assert error <= tolerance * capped_windows, \
+        f"CAPPED {seen[0][CAPPED]} is {error} cycles off the {sum(counts)} capped cycles of windows {counts}"
+    assert seen[0][CAPPED] <= end - lo, "CAPPED exceeds the cycles elapsed since the first window"
+
+
+# MAXIMUM READ LATENCY
+
+
+@cocotb.test()
+async def test_max_read_latency(dut):
+    env = await start_env(dut, seed=SEED)
+    rng = random.Random(SEED + 1200)
+    env.set_backpressure(r_ready_percent=60)
+    requests = []
+    for _ in range(300):
+        part = rng.randrange(6)
+        line = rng.randrange(env.config.capacity)
+        if rng.random() < 0.3:
+            requests.append(env.write(line_addr(line), rng.randbytes(64), wid=rng.randrange(8), part=part))
+        else:
+            requests.append(env.read(line_addr(line), rid=rng.randrange(8), part=part))
+        while len(env.pending_ar) + len(env.pending_aw) > 8:
+            await env.cycles(1)
+
+    # An error read of partition 6 waits behind a row miss of the same ID, so its latency is its own
+    miss = env.read(line_addr(env.config.encode(0, 3, 3, 0x777, 5)), rid=0x33, part=5)
+    error = env.read(line_addr(rng.randrange(env.config.capacity)) + 8, rid=0x33, part=6)
+    await env.wait(requests + [miss, error])
+    assert error.responses == [RESP_SLVERR]
+    await env.cycles(8)
+    expected = max_read_latency(env.accepted)
+    assert expected[6] >= 1, "the error read took no time"
+    for part in range(NUM_PART):
+        low = await apb_read(env, perf_low(part, MAX_RD_LAT))
+        high = await apb_read(env, perf_high(part, MAX_RD_LAT))
+        assert high == 0, f"MAX_RD_LAT of partition {part}: high half {high:#x}"
+        assert low == expected[part], f"MAX_RD_LAT of partition {part}: {low}, expected {expected[part]}"
+    cocotb.log.info("largest read latencies: %s", dict(expected))
+
+    # CLEAR zeroes the maximum with the counters
+    await env.reg_write(REG_PERF_CTRL, PERF_CLEAR)
+    await env.cycles(8)
+    for part in range(NUM_PART):
+        assert await apb_read(env, perf_low(part, MAX_RD_LAT)) == 0, f"MAX_RD_LAT of {part} not cleared"
+
+
+@cocotb.test()
+async def test_max_read_latency_saturates(dut):
+    """A read and an error read held past 65,535 cycles by RREADY saturate the maximum."""
+    env = await start_env(dut, seed=SEED)
+    rng = random.Random(SEED + 1250)
+    env.set_backpressure(r_ready_percent=0)
+    held = env.read(line_addr(rng.randrange(env.config.capacity)), rid=0x44, part=7)
+    held_error = env.read(1 << 39, rid=0x45, part=8, resp={RESP_DECERR})
+    await ClockCycles(dut.clk, MAX_RD_LAT_LIMIT + 200)
+    await env.cycles(1)
+    assert not held.done.is_set(), "R handshake with RREADY low"
+    env.set_backpressure()
+    await env.wait([held, held_error])
+    assert held.r_cycle - held.accept_cycle > MAX_RD_LAT_LIMIT
+    for part in (7, 8):
+        value = await apb_read(env, perf_low(part, MAX_RD_LAT))
+        assert value == MAX_RD_LAT_LIMIT, f"MAX_RD_LAT of partition {part} is {value}, expected {MAX_RD_LAT_LIMIT}"
+
+
+# READ RULE AND REGISTER MAP
+
+
+@cocotb.test()
+async def test_counter_registers(dut):
+    env = await start_env(dut, seed=SEED)
+    rng = random.Random(SEED + 1300)
+    counts = {2: 5, 9: 3}
+    requests = []
+    for part, number in counts.items():
+        for _ in range(number):
+            requests.append(env.read(line_addr(rng.randrange(env.config.capacity)), rid=part, part=part))
+        requests.append(env.write(line_addr(rng.randrange(env.config.capacity)), rng.randbytes(64), wid=part,
+                                  part=part))
+    await env.wait(requests)
+    await env.drain()
+    await env.cycles(8)
+
+    # Low half, then high half: no counter of a run this short reaches bit 32, so every high half is zero
+    for part, number in counts.items():
+        value, high = await read_counter(env, part, READS)
+        assert value == number and high == 0, f"READS of partition {part}: {value:#x} high {high:#x}"
+        value, high = await read_counter(env, part, WRITES)
+        assert value == 1 and high == 0, f"WRITES of partition {part}: {value:#x} high {high:#x}"
+
+    # A high half returns the snapshot of the last low-half read of any counter
+    await apb_read(env, perf_low(2, DRAM_TIME))
+    await apb_read(env, perf_low(9, READS))
+    assert await apb_read(env, perf_high(2, DRAM_TIME)) == 0
+    assert await apb_read(env, perf_high(0, CAPPED)) == 0
+
+    # Holes and read-only words
+    for part in (0, 7, 15):
+        for counter in range(CAPPED + 2, NUM_COUNTER_WORDS):
+            for addr in (perf_low(part, counter), perf_high(part, counter)):
+                error, _ = await env.apb_access(addr, False)
+                assert error, f"read of counter word {addr:#x} (c = {counter}) without PSLVERR"
+        for counter in range(CAPPED + 1):
+            error, _ = await env.apb_access(perf_low(part, counter), True, 0x1234)
+            assert error, f"write to counter word {perf_low(part, counter):#x} without PSLVERR"
+    for addr in (0x130, 0x1FC, 0x204, 0x3FC, 0x800, 0xFFC):
+        error, _ = await env.apb_access(addr, False)
+        assert error, f"read of reserved offset {addr:#x} without PSLVERR"
+    assert await apb_read(env, REG_PERF_CTRL) == 0, "PERF_CTRL does not read as zero"
+    value, _ = await read_counter(env, 2, READS)
+    assert value == counts[2], "a refused write changed a counter"
+
+    # Only bit 0 of PERF_CTRL clears
+    await env.reg_write(REG_PERF_CTRL, 0xFFFF_FFFE)
+    await env.cycles(8)
+    value, _ = await read_counter(env, 2, READS)
+    assert value == counts[2], "a PERF_CTRL write without CLEAR changed a counter"
+    await env.reg_write(REG_PERF_CTRL, PERF_CLEAR)
+    await env.cycles(8)
+    seen = await read_counters(env, parts=(2, 9))
+    assert all(value == 0 for values in seen.values() for value in values.values()), f"after CLEAR: {seen}"
+
+    # Counting restarts from zero
+    await env.wait([env.read(line_addr(rng.randrange(env.config.capacity)), rid=2, part=2)])
+    await env.cycles(8)
+    value, _ = await read_counter(env, 2, READS)
+    assert value == 1, f"READS of partition 2 after CLEAR and one read: {value}"
+    await env.drain()
