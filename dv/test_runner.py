@@ -94,6 +94,7 @@ TESTS = {
     ],
     "test_counters": [
         "test_counters_against_traffic",
+        "test_costs_change_at_window_boundary",
         "test_capped_cycles",
         "test_max_read_latency",
         "test_max_read_latency_saturates",

@@ -124,10 +124,9 @@ class BankCharges:
     bank was accepted after its last use could be either, and is refused as an arrangement error.
     """
 
-    def __init__(self, bank_owner, act_cost, pre_cost, idle_timeout):
+    def __init__(self, bank_owner, act_cost, pre_cost, idle_timeout, cost_changes=()):
         self.bank_owner = bank_owner
-        self.act_cost = act_cost
-        self.pre_cost = pre_cost
+        self.costs = [(0, act_cost, pre_cost)] + sorted(cost_changes)  # (first cycle, ACT_COST, PRE_COST)
         self.idle_timeout = idle_timeout
         self.charges = []  # (cycle, part, clocks, code)
         self.idle_pres = 0
@@ -155,7 +154,7 @@ class BankCharges:
             elif command.code == CMD_ACT:
                 last_use[bank] = command.cycle
                 open_row[bank] = command.row
-                self._charge(command, part, self.act_cost)
+                self._charge(command, part, self.cost(command.cycle)[0])
             elif command.code == CMD_PRE:
                 since = last_use.get(bank)
                 idle = since is not None and command.cycle - since >= self.idle_timeout
@@ -170,7 +169,11 @@ class BankCharges:
                     self.idle_pres += 1
                 else:
                     self.forced_pres += 1
-                    self._charge(command, part, self.pre_cost)
+                    self._charge(command, part, self.cost(command.cycle)[1])
+
+    def cost(self, cycle):
+        """(ACT_COST, PRE_COST) in force in a cycle."""
+        return next((act, pre) for first, act, pre in reversed(self.costs) if cycle >= first)
 
     def _charge(self, command, part, clocks):
         if part is not None:

@@ -27,7 +27,7 @@ from qdc_tb.obs_model import (
     read_counters,
     start_env,
 )
-from qdc_tb.part_model import REG_PART_COMMIT, AcctCfg, PartCfg
+from qdc_tb.part_model import REG_ACCT_COST, REG_PART_COMMIT, AcctCfg, PartCfg
 from qdc_tb.tlm import RESP_DECERR, RESP_SLVERR, STRB_ALL
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
@@ -58,15 +58,15 @@ def owned_line(env, rng, part):
 
 
 def error_request(env, rng, part, rid):
-    """An SLVERR or DECERR read or write of one beat."""
-    kind = rng.randrange(3)
+    """An SLVERR or DECERR read or write, of four beats for AxLEN 3."""
+    kind = rng.randrange(4)
     if kind == 0:
         addr = line_addr(rng.randrange(env.config.capacity)) + 8
     elif kind == 1:
         addr = 1 << 39 | line_addr(rng.randrange(env.config.capacity))
     else:
         addr = line_addr(rng.randrange(env.config.capacity))
-    fields = {"size": 5} if kind == 2 else {}
+    fields = {2: {"size": 5}, 3: {"length": 3}}.get(kind, {})
     if rng.random() < 0.5:
         return env.read(addr, rid=rid, part=part, **fields)
     return env.write(addr, rng.randbytes(64), wid=rid, part=part, **fields)
@@ -113,6 +113,18 @@ def compare(seen, expected, what):
     assert not wrong, f"{what}: {len(wrong)} counters differ: " + "; ".join(wrong[:8])
 
 
+async def window_bracket(env, window_len):
+    """A commit with nothing staged: the window boundary that applies it lies in cycles lo to hi."""
+    await env.reg_write(REG_PART_COMMIT, 1)
+    first = lo = env.cycle
+    while True:
+        before = env.cycle
+        if not await env.reg_read(REG_PART_COMMIT) & 1:
+            return lo, env.cycle
+        lo = before
+        assert env.cycle - first < 3 * window_len, "PART_COMMIT still pending after three windows"
+
+
 async def quiet(env):
     await env.drain()
     await env.cycles(QUIET_CYCLES)
@@ -150,6 +162,50 @@ async def test_counters_against_traffic(dut):
     compare(seen, expected, "after the second run")
 
 
+@cocotb.test()
+async def test_costs_change_at_window_boundary(dut):
+    """An ACCT_COST write mid-window changes DRAM_TIME charges from the next window on."""
+    acct = AcctCfg(window_len=1000, act_cost=11, pre_cost=5)
+    env = await start_env(dut, Config(idle_timeout=IDLE_TIMEOUT), acct=acct, seed=SEED)
+    rng = random.Random(SEED + 1050)
+    lo, hi = await window_bracket(env, acct.window_len)
+    traffic = cocotb.start_soon(owned_traffic(env, rng, 900))
+    while env.cycle < lo + acct.window_len // 2:
+        await env.cycles(1)
+    written = env.cycle
+    new_act, new_pre = 3, 17
+    await env.reg_write(REG_ACCT_COST, new_act | new_pre << 8)
+    landed = env.cycle
+    await traffic
+    await quiet(env)
+    assert landed < lo + acct.window_len, "the ACCT_COST write did not land inside its window"
+    seen = await read_counters(env, counters=(DRAM_TIME,))
+    assert max(command.cycle for command in env.device.trace if command.lane == 0) > lo + acct.window_len + 200, \
+        "the traffic ended before the new costs applied"
+
+    # Every boundary the bracket allows is tried
+    results = []
+    for boundary in range(lo, hi + 1):
+        change = boundary + acct.window_len
+        charges = BankCharges(group_owner, acct.act_cost, acct.pre_cost, IDLE_TIMEOUT, [(change, new_act, new_pre)])
+        charges.replay(env.device.trace, env.accepted, env.config.decode)
+        wrong = [(part, seen[part][DRAM_TIME], charges.dram_time()[part]) for part in range(NUM_PART)
+                 if seen[part][DRAM_TIME] != charges.dram_time()[part]]
+        results.append((len(wrong), boundary, wrong))
+    misses, boundary, wrong = min(results)
+    cocotb.log.info("ACCT_COST written in cycle %d, landed by %d, boundary %d (bracket %d to %d), %d of %d "
+                    "boundaries match", written, landed, boundary, lo, hi,
+                    sum(1 for result in results if not result[0]), len(results))
+
+    # The test tells the boundary from the write only if row commands fell between them
+    early = BankCharges(group_owner, acct.act_cost, acct.pre_cost, IDLE_TIMEOUT, [(written, new_act, new_pre)])
+    early.replay(env.device.trace, env.accepted, env.config.decode)
+    assert any(early.dram_time()[part] != seen[part][DRAM_TIME] for part in range(NUM_PART)), \
+        "costs applied at the write would give the same counts, so the test shows nothing"
+    assert not misses, f"no boundary in {lo}..{hi} gives every DRAM_TIME; closest {boundary}: " \
+        f"(partition, seen, expected) {wrong[:6]}"
+
+
 # CAPPED
 
 
@@ -175,16 +231,7 @@ async def test_capped_cycles(dut):
 
         return make
 
-    # A commit with nothing staged brackets a window boundary
-    await env.reg_write(REG_PART_COMMIT, 1)
-    first_poll = lo = env.cycle
-    while True:
-        before = env.cycle
-        if not await env.reg_read(REG_PART_COMMIT) & 1:
-            break
-        lo = before
-        assert env.cycle - first_poll < 3 * acct.window_len, "PART_COMMIT still pending after three windows"
-    hi = env.cycle
+    lo, hi = await window_bracket(env, acct.window_len)
     # The capped partition reads one row per bank. The other keeps four banks busy with row misses, so none of
     # them idles long enough for its idle timeout.
     env.stream_map[0] = PartitionStream(stream(0, [0x20], ranks=2, banks=4))
