@@ -5,7 +5,16 @@ import cocotb
 
 from qdc_tb import ecc_ref
 from qdc_tb.device_model import CMD_RD, CMD_WR
-from qdc_tb.env import INT_POISONED_FILL, INT_UE, REG_INT_STATUS, Config, value_of
+from qdc_tb.env import (
+    INT_PHY_FATAL,
+    INT_POISONED_FILL,
+    INT_UE,
+    REG_INT_STATUS,
+    REG_STATUS,
+    STATUS_PHY_FATAL,
+    Config,
+    value_of,
+)
 from qdc_tb.obs_model import (
     ACTS,
     CAPPED,
@@ -270,6 +279,78 @@ async def test_scrub_uncorrectable_left_in_place(dut):
     assert status & INT_UE and not status & INT_POISONED_FILL, f"INT_STATUS {status:#x}"
     assert value_of(dut.irq) == 1
     read = env.read(line_addr(target), rid=1, resp={RESP_SLVERR})
+    await env.wait([read])
+
+
+@cocotb.test()
+async def test_scrub_fill_uncorrectable(dut):
+    """A second device fails between the scrub read and the write-back's fill, so the line is written poisoned."""
+    env = await start_env(dut, seed=SEED)
+    rng = random.Random(SEED + 2250)
+    base = base_line(env)
+    lines = list(range(base, base + 8))
+    await fill_lines(env, rng, lines)
+    target = base + 4
+    key = env.config.decode(target)
+    first_error = soft_error(env, rng, target, 1)
+    await clear_log(env)
+
+    first = await scrub_from(env, base, 4)
+    await wait_until(env, lambda: columns(env, CMD_RD, first, key), STEP_LIMIT, "scrub RD of the line")
+    while True:
+        flip_stored(env.device, key, 6, rng.randrange(1, 1 << 64))
+        second_error = stored_decode(env.device, key)
+        if second_error.ue:
+            break
+    await wait_until(env, lambda: columns(env, CMD_WR, first, key), STEP_LIMIT, "write-back of the line")
+    await wait_scrub_read(env, first, base + 7)
+    await scrub_off(env)
+    await env.cycles(300)
+
+    for word in ecc_ref.codewords_from_slices(ecc_ref.device_slices(env.device.stored_burst(key))):
+        s1, s2 = ecc_ref.syndromes(word)
+        assert s1 == 0 and s2 != 0, "the line is not written with the poison pattern"
+    assert await apb_read(env, REG_ECC_CE_COUNT) == 1
+    assert await apb_read(env, REG_ECC_UE_COUNT) == 1
+    assert await apb_read(env, REG_ECC_CE_INFO) == ce_info(1, first_error.syndrome, SOURCE_SCRUB)
+    assert await apb_read(env, REG_ECC_UE_ADDR) == log_address(*key)
+    info = await apb_read(env, REG_ECC_UE_INFO)
+    assert info == ue_info(second_error.syndrome, SOURCE_SCRUB), \
+        f"ECC_UE_INFO {info:#x}, expected {ue_info(second_error.syndrome, SOURCE_SCRUB):#x}"
+    status = await apb_read(env, REG_INT_STATUS)
+    assert status & INT_UE and status & INT_POISONED_FILL, f"INT_STATUS {status:#x}"
+    read = env.read(line_addr(target), rid=1, resp={RESP_SLVERR})
+    await env.wait([read])
+
+
+@cocotb.test()
+async def test_scrub_read_lost_to_phy_fatal(dut):
+    """A scrub read whose burst never comes is logged as lost, and the walk stops with the fatal error."""
+    env = await start_env(dut, seed=SEED)
+    base = base_line(env)
+    await clear_log(env)
+    env.device.drop_read(3)
+    first = await scrub_from(env, base, 0)
+    await wait_until(env, lambda: env.device.fault_cycles, STEP_LIMIT, "the dropped scrub read")
+    fault = env.device.fault_cycles[0]
+    await env.cycles(200)
+    lost = columns(env, CMD_RD, first)[3]
+
+    assert await apb_read(env, REG_STATUS) & STATUS_PHY_FATAL
+    status = await apb_read(env, REG_INT_STATUS)
+    assert status & INT_UE and status & INT_PHY_FATAL, f"INT_STATUS {status:#x}"
+    assert not status & INT_POISONED_FILL
+    assert await apb_read(env, REG_ECC_UE_COUNT) == 1
+    assert await apb_read(env, REG_ECC_UE_ADDR) == log_address(*column_key(lost))
+    info = await apb_read(env, REG_ECC_UE_INFO)
+    assert info == ue_info(0, SOURCE_SCRUB, lost=True), \
+        f"ECC_UE_INFO {info:#x}, expected {ue_info(0, SOURCE_SCRUB, lost=True):#x}"
+    late = [command for command in env.device.trace if command.cycle > fault + 4]
+    assert not late, f"commands after the fatal error: {[str(command) for command in late[:4]]}"
+    position = await apb_read(env, REG_SCRUB_POS)
+    await env.cycles(300)
+    assert await apb_read(env, REG_SCRUB_POS) == position, "the walk goes on after the fatal error"
+    read = env.read(line_addr(base), rid=1, resp={RESP_SLVERR})
     await env.wait([read])
 
 
