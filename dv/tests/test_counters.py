@@ -38,7 +38,8 @@ IDLE_TIMEOUT = 255
 QUIET_CYCLES = IDLE_TIMEOUT + 64  # every idle row closed before the counters are read
 COSTS = AcctCfg(act_cost=11, pre_cost=5)
 
-# Each bank group belongs to one partition, so every command's partition is known from its bank
+# Each bank group belongs to one partition, so every command's partition is known from its bank. Only bank 0 of
+# each group is used, so that no bank idles near its timeout while traffic runs.
 GROUP_OWNER = {0: 1, 1: 3, 2: 4, 3: 7, 4: 10, 5: 15}
 ROWS = (0x10, 0x11, 0x12)
 ERROR_ONLY_PARTS = (2, 9)  # partitions that send only error requests
@@ -54,7 +55,7 @@ def group_owner(rank, bg, ba):
 
 def owned_line(env, rng, part):
     bg = next(group for group, owner in GROUP_OWNER.items() if owner == part)
-    return env.config.encode(rng.randrange(2), bg, rng.randrange(2), rng.choice(ROWS), rng.randrange(128))
+    return env.config.encode(rng.randrange(2), bg, 0, rng.choice(ROWS), rng.randrange(128))
 
 
 def error_request(env, rng, part, rid):

@@ -485,7 +485,7 @@ async def test_scrub_not_charged(dut):
     for _ in range(400):
         part = rng.choice(owners)
         bg = next(group for group, owner in GROUP_OWNER.items() if owner == part)
-        line = env.config.encode(1, bg, rng.randrange(2), rng.choice((0x10, 0x11, 0x12)), rng.randrange(128))
+        line = env.config.encode(1, bg, 0, rng.choice((0x10, 0x11, 0x12)), rng.randrange(128))
         if rng.random() < 0.5:
             requests.append(env.read(line_addr(line), rid=rng.randrange(16), part=part))
         else:
