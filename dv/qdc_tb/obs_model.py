@@ -247,9 +247,22 @@ async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=Fal
     return env
 
 
+async def apb_transfer(env, addr, write=False, data=0):
+    """One APB transfer driven directly. Returns (pslverr, prdata).
+
+    The APB master's own call returns before the rising edge that ends its transfer, and it releases PSEL only
+    after that edge, so a direct transfer starts one full cycle later to leave the bus idle in between.
+    """
+    from cocotb.triggers import FallingEdge, RisingEdge
+
+    await RisingEdge(env.dut.pclk)
+    await FallingEdge(env.dut.pclk)
+    return await env.apb_access(addr, write, data)
+
+
 async def apb_read(env, addr):
     """A read that must complete without PSLVERR."""
-    error, data = await env.apb_access(addr, False)
+    error, data = await apb_transfer(env, addr)
     assert not error, f"APB read of {addr:#x} gave PSLVERR"
     return data
 

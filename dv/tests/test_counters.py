@@ -19,6 +19,7 @@ from qdc_tb.obs_model import (
     WRITES,
     BankCharges,
     apb_read,
+    apb_transfer,
     handshake_counts,
     max_read_latency,
     perf_high,
@@ -371,13 +372,13 @@ async def test_counter_registers(dut):
     for part in (0, 7, 15):
         for counter in range(CAPPED + 2, NUM_COUNTER_WORDS):
             for addr in (perf_low(part, counter), perf_high(part, counter)):
-                error, _ = await env.apb_access(addr, False)
+                error, _ = await apb_transfer(env, addr, False)
                 assert error, f"read of counter word {addr:#x} (c = {counter}) without PSLVERR"
         for counter in range(CAPPED + 1):
-            error, _ = await env.apb_access(perf_low(part, counter), True, 0x1234)
+            error, _ = await apb_transfer(env, perf_low(part, counter), True, 0x1234)
             assert error, f"write to counter word {perf_low(part, counter):#x} without PSLVERR"
     for addr in (0x130, 0x1FC, 0x204, 0x3FC, 0x800, 0xFFC):
-        error, _ = await env.apb_access(addr, False)
+        error, _ = await apb_transfer(env, addr, False)
         assert error, f"read of reserved offset {addr:#x} without PSLVERR"
     assert await apb_read(env, REG_PERF_CTRL) == 0, "PERF_CTRL does not read as zero"
     value, _ = await read_counter(env, 2, READS)

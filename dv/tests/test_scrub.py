@@ -38,6 +38,7 @@ from qdc_tb.obs_model import (
     WRITES,
     BankCharges,
     apb_read,
+    apb_transfer,
     ce_info,
     flip_stored,
     handshake_counts,
@@ -382,7 +383,7 @@ async def test_scrub_walk_wraps_and_moves(dut):
     assert await apb_read(env, REG_SCRUB_POS) == LINE_FIELD_MASK
     await env.reg_write(REG_SCRUB_INTERVAL, 0xFFFF_FFFF)
     assert await apb_read(env, REG_SCRUB_INTERVAL) == INTERVAL_MASK
-    error, _ = await env.apb_access(REG_SCRUB_PASSES, True, 5)
+    error, _ = await apb_transfer(env, REG_SCRUB_PASSES, True, 5)
     assert error, "write to SCRUB_PASSES without PSLVERR"
     await env.cycles(200)
     assert not columns(env, CMD_RD, 0), "RDs with SCRUB_CTRL.ENABLE low"
