@@ -38,6 +38,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 IDLE_TIMEOUT = 255
 QUIET_CYCLES = IDLE_TIMEOUT + 64  # every idle row closed before the counters are read
 COSTS = AcctCfg(act_cost=11, pre_cost=5)
+CLEAR_MARGIN = 4  # two cycles either side of a clear, and two from a lane command to its count
 
 # Each bank group belongs to one partition, so every command's partition is known from its bank. Only bank 0 of
 # each group is used, so that no bank idles near its timeout while traffic runs.
@@ -98,12 +99,10 @@ async def owned_traffic(env, rng, operations, keep=12):
 
 def expected_counts(env, first_cycle=0):
     charges = BankCharges(group_owner, env.acct.act_cost, env.acct.pre_cost, IDLE_TIMEOUT)
-    requests = [request for request in env.accepted if request.accept_cycle >= first_cycle]
-    trace = [command for command in env.device.trace if command.cycle >= first_cycle]
-    charges.replay(trace, requests, env.config.decode)
-    reads, writes = handshake_counts(requests)
-    dram_time = charges.dram_time()
-    acts = charges.acts()
+    charges.replay(env.device.trace, env.accepted, env.config.decode)
+    reads, writes = handshake_counts(env.accepted, first_cycle)
+    dram_time = charges.dram_time(first_cycle)
+    acts = charges.acts(first_cycle)
     expected = {part: {READS: reads[part], WRITES: writes[part], DRAM_TIME: dram_time[part], ACTS: acts[part],
                        CAPPED: 0} for part in range(NUM_PART)}
     return expected, charges
@@ -162,6 +161,24 @@ async def test_counters_against_traffic(dut):
     expected, _ = expected_counts(env, first)
     seen = await read_counters(env)
     compare(seen, expected, "after the second run")
+
+    # CLEAR under traffic: events more than two cycles from it are counted or dropped, those near it either way
+    traffic = cocotb.start_soon(owned_traffic(env, rng, 300))
+    await env.cycles(300)
+    issued = env.cycle
+    await env.reg_write(REG_PERF_CTRL, PERF_CLEAR)
+    answered = env.cycle
+    await traffic
+    await quiet(env)
+    latest, _ = expected_counts(env, answered + CLEAR_MARGIN)
+    earliest, _ = expected_counts(env, issued - CLEAR_MARGIN)
+    seen = await read_counters(env)
+    wrong = [(part, counter, latest[part][counter], seen[part][counter], earliest[part][counter])
+             for part in range(NUM_PART) for counter in range(CAPPED + 1)
+             if not latest[part][counter] <= seen[part][counter] <= earliest[part][counter]]
+    assert latest[1][READS] < earliest[1][READS] or latest[3][READS] < earliest[3][READS], \
+        "no traffic around the clear"
+    assert not wrong, f"after a CLEAR under traffic, (partition, counter, least, seen, most): {wrong[:6]}"
 
 
 @cocotb.test()
