@@ -57,6 +57,7 @@ LINE_FIELD_MASK = (1 << 29) - 1
 INTERVAL_MASK = (1 << 24) - 1
 IDLE_TIMEOUT = 255
 STEP_LIMIT = 3000  # cycles any single scrub step may take on an idle controller
+MOVE_INTERVAL = 100  # cycles, above the length of one APB write
 
 
 def line_addr(line):
@@ -81,10 +82,12 @@ async def wait_until(env, condition, limit, what):
 
 
 async def scrub_from(env, line, interval):
+    """Starts the walk. Returns the cycle before ENABLE was written, since a read can issue before the write ends."""
     await env.reg_write(REG_SCRUB_INTERVAL, interval)
     await env.reg_write(REG_SCRUB_POS, line)
+    first = env.cycle
     await env.reg_write(REG_SCRUB_CTRL, SCRUB_ENABLE)
-    return env.cycle
+    return first
 
 
 async def scrub_off(env):
@@ -397,22 +400,27 @@ async def test_scrub_walk_wraps_and_moves(dut):
     assert seen[:5] == [capacity - 1, 0, 1, 2, 3], f"walk from the last line: {[hex(line) for line in seen[:6]]}"
     assert await apb_read(env, REG_SCRUB_PASSES) == 1
 
-    # A SCRUB_POS write moves a running walk, after at most the one read already requested
-    first = await scrub_from(env, 5, 2)
+    # A SCRUB_POS write moves a running walk, after at most the one read already requested. The interval is
+    # longer than an APB write, so at most one more read of the old walk can issue while the write crosses.
+    first = await scrub_from(env, 5, MOVE_INTERVAL)
     await wait_scrub_read(env, first, 7)
+    writing = env.cycle
     await env.reg_write(REG_SCRUB_POS, 1000)
-    moved = env.cycle
-    await wait_scrub_read(env, moved, 1002)
-    after = scrub_lines(env, moved)
+    written = env.cycle
+    await wait_scrub_read(env, written, 1002)
+    after = scrub_lines(env, writing)
     jump = after.index(1000)
-    assert jump <= 1, f"{jump} reads of the old walk after the SCRUB_POS write: {after[:jump + 1]}"
+    old_after_write = [command for command in columns(env, CMD_RD, written)
+                       if env.config.encode(*column_key(command)) < 1000]
+    assert jump <= 2 and len(old_after_write) <= 1, \
+        f"reads of the old walk after the SCRUB_POS write: {after[:jump]}, {len(old_after_write)} after it ended"
     assert after[jump:jump + 3] == [1000, 1001, 1002], f"walk after the move: {after[:6]}"
     before = scrub_lines(env, first)
     assert before[:3] == [5, 6, 7], f"walk from line 5: {before[:4]}"
 
     # A position at or past the capacity wraps at the next read
-    await env.reg_write(REG_SCRUB_POS, capacity + 7)
     moved = env.cycle
+    await env.reg_write(REG_SCRUB_POS, capacity + 7)
     await wait_scrub_read(env, moved, 1)
     after = scrub_lines(env, moved)
     assert after[after.index(0):after.index(0) + 2] == [0, 1], f"walk after a position past the capacity: {after}"
