@@ -301,6 +301,8 @@ async def test_capped_cycles(dut):
 async def test_max_read_latency(dut):
     env = await start_env(dut, seed=SEED)
     rng = random.Random(SEED + 1200)
+    for part in range(NUM_PART):
+        assert await apb_read(env, perf_low(part, MAX_RD_LAT)) == 0, f"MAX_RD_LAT of {part} not zero after reset"
     env.set_backpressure(r_ready_percent=60)
     requests = []
     for _ in range(300):
@@ -361,6 +363,8 @@ async def test_max_read_latency_saturates(dut):
 async def test_counter_registers(dut):
     env = await start_env(dut, seed=SEED)
     rng = random.Random(SEED + 1300)
+    seen = await read_counters(env)
+    compare(seen, {part: dict.fromkeys(range(CAPPED + 1), 0) for part in range(NUM_PART)}, "after reset")
     counts = {2: 5, 9: 3}
     requests = []
     for part, number in counts.items():
