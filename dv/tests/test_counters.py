@@ -315,14 +315,16 @@ async def test_max_read_latency(dut):
         while len(env.pending_ar) + len(env.pending_aw) > 8:
             await env.cycles(1)
 
-    # An error read of partition 6 waits behind a row miss of the same ID, so its latency is its own
+    # Error reads of partitions 6 and 9 wait behind a row miss of the same ID, so their latencies are their own.
+    # The one of four beats counts to its last R handshake.
     miss = env.read(line_addr(env.config.encode(0, 3, 3, 0x777, 5)), rid=0x33, part=5)
     error = env.read(line_addr(rng.randrange(env.config.capacity)) + 8, rid=0x33, part=6)
-    await env.wait(requests + [miss, error])
-    assert error.responses == [RESP_SLVERR]
+    long_error = env.read(line_addr(rng.randrange(env.config.capacity)), rid=0x33, part=9, length=3)
+    await env.wait(requests + [miss, error, long_error])
+    assert error.responses == [RESP_SLVERR] and long_error.responses == [RESP_SLVERR] * 4
     await env.cycles(8)
     expected = max_read_latency(env.accepted)
-    assert expected[6] >= 1, "the error read took no time"
+    assert expected[6] >= 1 and expected[9] > expected[6], "the error reads took no time"
     for part in range(NUM_PART):
         low = await apb_read(env, perf_low(part, MAX_RD_LAT))
         high = await apb_read(env, perf_high(part, MAX_RD_LAT))
