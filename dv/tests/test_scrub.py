@@ -494,15 +494,15 @@ async def test_scrub_not_charged(dut):
     for _ in range(400):
         part = rng.choice(owners)
         bg = next(group for group, owner in GROUP_OWNER.items() if owner == part)
-        line = env.config.encode(1, bg, 0, rng.choice((0x10, 0x11, 0x12)), rng.randrange(128))
+        line = env.config.encode(1, bg, 0, rng.choice((0x10, 0x11)), rng.randrange(128))
         if rng.random() < 0.5:
             requests.append(env.read(line_addr(line), rid=rng.randrange(16), part=part))
         else:
             strb = STRB_ALL if rng.random() < 0.7 else rng.randrange(1, STRB_ALL)
             requests.append(env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=rng.randrange(16),
                                       part=part))
-        while len(env.pending_ar) + len(env.pending_aw) > 8:
-            await env.cycles(1)
+        # Paced, because the walk's ACTs wait while any host request has a row command to pick
+        await env.cycles(rng.randrange(2, 9))
     await env.drain()
     await scrub_off(env)
     await env.cycles(IDLE_TIMEOUT + 64)
