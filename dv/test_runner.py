@@ -115,6 +115,25 @@ TESTS = {
         "test_return_buffer_full_release",
         "test_write_batch_under_read_stream",
     ],
+    "test_counters": [
+        "test_counters_against_traffic",
+        "test_costs_change_at_window_boundary",
+        "test_capped_cycles",
+        "test_max_read_latency",
+        "test_max_read_latency_saturates",
+        "test_counter_registers",
+    ],
+    "test_scrub": [
+        "test_scrub_corrects_single_device",
+        "test_scrub_host_write_before_write_back",
+        "test_scrub_uncorrectable_left_in_place",
+        "test_scrub_fill_uncorrectable",
+        "test_scrub_read_lost_to_phy_fatal",
+        "test_scrub_walk_wraps_and_moves",
+        "test_scrub_enable_and_interval",
+        "test_scrub_not_charged",
+        "test_scrub_with_host_traffic",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
