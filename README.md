@@ -54,8 +54,12 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
 - Row-hammer tracker with a 16-entry space-saving table per bank in one 32 x 480 RAM per rank, and RFMsb or RFMab
   when a row reaches RH_THRESHOLD.
 - RS(10,8) chipkill ECC over GF(2^8), correcting any single-device failure, with poisoning of uncorrectable fills.
-- Error log with CE and UE counts, the last corrected and first uncorrectable line with device and syndrome, a CE
-  threshold interrupt, and five 48-bit counters per partition read with a snapshot.
+- Error log with CE and UE counts, the last corrected and first uncorrectable line with device, syndrome and source,
+  and a CE threshold interrupt.
+- Patrol scrub that walks every line of the configured capacity at the lowest priority and writes corrected lines
+  back through a zero-mask partial write, so newer host bytes always win.
+- Five 48-bit counters per partition (reads, writes, charged DRAM time, ACTs, capped cycles) and the maximum read
+  latency, read over APB with a snapshot.
 - Sticky fatal PHY error handling, under which every request still completes.
 - APB4 register file across a four-phase clock crossing, and a C header in `sw/qdc_regs.h`.
 
@@ -186,8 +190,8 @@ Design:
   the row.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
   earlier in the order.
-- A fill request is not withdrawn once the read queue has taken it, so up to four fills of a capped or ACT-limited
-  partition keep their read indexes until the cap lifts, and a read waiting on such a partition's partial entry waits
+- A fill request is not withdrawn once the read queue has taken it, so up to four fills (three while a scrub read
+  waits) of a capped or ACT-limited partition keep their read indexes until the cap lifts, and a read waiting on such a partition's partial entry waits
   as long. A fill is also not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
 - Timing checker (`dv/unit/timing` known issues): a maintenance command waits one cycle after any command of its
   rank; REFab and RFMab wait for ACT + tRC of every bank rather than tRP after its precharge; a PRE requested on the
@@ -198,15 +202,25 @@ Design:
 - The ready outputs stay high for one cycle after CTRL.ENABLE is cleared in the core. Clearing ENABLE under traffic
   is not supported.
 - The per-partition counters share one high-half snapshot, so reading another counter's low half between the two
-  halves of one counter breaks its consistency. Events within two cycles of a counter clear may be lost. The
-  maximum read latency counter is not built.
-- Patrol scrub is not built.
-- `qdc_regs.sv` is about 930 lines, past the 600-line split rule.
+  halves of one counter breaks its consistency. Events within two cycles of a counter clear may be lost.
+- The maximum read latency depends on two front-end timings (allocation exactly one cycle after the take, and no AR
+  accepted while one is held). Both are asserted, but a front-end change that breaks them gives wrong latencies.
+- The scrub write-back in write-queue entry 63 is scheduled as a write of partition 0. While partition 0 is capped
+  or ACT-limited it requests no fill and gets no WR, and a host read of that line waits with it. The refresh unit
+  also counts a waiting scrub read as queued work on its bank, and as an urgent read while partition 0 is urgent.
+- A scrub read is left out of the scheduler's row-hit summaries, so the idle timeout or another read's
+  auto-precharge can close its row before its RD, and under a steady stream of hits to its bank its PRE waits for
+  a gap. Scrub RDs go only in read mode and count in the read-phase RD count of the write-batch rule. The scrub
+  column pick uses the previous cycle's candidates, so it can miss a cycle whose only candidate was already picked.
+- After enable or a write batch, a batch at WM_HIGH starts only after a read phase of WM_HIGH - WM_LOW RDs. The
+  Scheduling section of the specification does not give this rule.
 
 Verification:
 
-- The error log, the CE threshold and the counters are tested only in the register unit testbench. No top-level test
-  checks them, and the logged address path from the PHY interface through the decoder is not tested.
+- The error-log counts are not driven to saturation (65,535) at the top level, and a decoder result in the cycle
+  of an ECC_LOG_CLEAR cannot be aimed at from the ports. `dv/qdc_tb/ecc_checks.py` reaches into private methods of
+  the device model.
+- The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name.
 - The tracker's tie-break among equal counts and its rule that empty entries match no row cannot be seen at its
   port, so faults there survive every test.
 - The mutants of the front end, the scheduler and the observability units are drawn but not run. The first two need
