@@ -125,6 +125,7 @@ TESTS = {
     ],
     "test_scrub": [
         "test_scrub_corrects_single_device",
+        "test_scrub_read_auto_precharge",
         "test_scrub_host_write_before_write_back",
         "test_scrub_uncorrectable_left_in_place",
         "test_scrub_fill_uncorrectable",

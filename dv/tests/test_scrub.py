@@ -189,6 +189,25 @@ async def test_scrub_corrects_single_device(dut):
 
 
 @cocotb.test()
+async def test_scrub_read_auto_precharge(dut):
+    """In auto-precharge mode a scrub read, alone in its row, carries auto-precharge."""
+    env = await start_env(dut, config=Config(auto_precharge=True), seed=SEED)
+    rng = random.Random(SEED + 2050)
+    base = base_line(env)
+    lines = list(range(base, base + 4))  # four bank groups of one row
+    await fill_lines(env, rng, lines)
+
+    first = await scrub_from(env, base, 4)
+    await wait_scrub_read(env, first, lines[-1])
+    await scrub_off(env)
+    for line in lines:
+        reads = columns(env, CMD_RD, first, env.config.decode(line))
+        assert reads, f"no scrub RD of line {line:#x}"
+        assert all(command.ap for command in reads), \
+            f"scrub RD of line {line:#x} without auto-precharge: {[str(command) for command in reads]}"
+
+
+@cocotb.test()
 async def test_scrub_host_write_before_write_back(dut):
     """Host writes land between a scrub read of a corrected line and its write-back, and every byte survives."""
     env = await start_env(dut, seed=SEED)
