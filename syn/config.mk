@@ -22,6 +22,14 @@ export SYNTH_HDL_FRONTEND = slang
 # sharing is skipped because it ran for over fifteen minutes on the whole
 # design without finishing.
 export SYNTH_ARGS = -noabc -nofsm -noshare
+# Modules above about 1,000 gate equivalents keep their hierarchy, so ABC maps
+# each of them alone and a module used twice is mapped once per instance. ABC
+# on the flattened controller ran for over two and a half hours without
+# finishing. With the hierarchy kept, the flow's first coarse pass still runs
+# FSM extraction and sharing, one module at a time, and that pass finishes in
+# minutes. OpenSTA times the flattened netlist end to end.
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 # The 64-entry age and wait matrices unroll past slang's default limit of 4000.
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export ADDER_MAP_FILE =
