@@ -80,8 +80,8 @@ set stages {
     {^(g_bank|g_rank|u_bus_timer|tc_issue_o|tc_bank_state_o|carry_busy_q|maint_issued_q|rank_touched_q)}}
   {rq_row_hit qdc_read_queue u_read_queue {^u_row_hit[./]}}
   {wq_row_hit qdc_write_queue u_write_queue {^u_row_hit[./]}}
-  {acct_order qdc_part_acct u_part_acct {^u_part_order[./]}}
-  {acct_other qdc_part_acct u_part_acct {^(?!u_part_order[./])}}
+  {acct_order qdc_part_acct u_part_acct {^u_order[./]}}
+  {acct_other qdc_part_acct u_part_acct {^(?!u_order[./])}}
   {enc_s1 qdc_ecc_enc u_ecc_enc {^\w+_s1_q}}
   {enc_s2 qdc_ecc_enc u_ecc_enc {^enc_phy_}}
   {dec_s1 qdc_ecc_dec u_ecc_dec {^\w+_s1_q}}

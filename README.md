@@ -128,22 +128,52 @@ tracker and observability units. Rows whose lines only moved keep their text wit
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
-only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`.
+only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,000 gate
+equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
+inputs arrive 20% of the cycle after the clock, so a path from a port is charged about 560 ps more than the same
+path from a flop of the driving unit. Besides the worst path, the report gives the worst path into the registers of
+each pipeline stage (`STAGE` lines).
 
-| unit | RTL | cells | macros | worst setup slack (ps) | logic depth |
-|---|---|---|---|---|---|
-| `qdc_axi_frontend` | this release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 |
-| `qdc_part_acct` | this release, before the urgent rule excluded capped partitions | 62,335 | 0 | +994 | 30 |
-| `qdc_rh_tracker` | this release | 18,081 | 16 | +1,707 | 13 |
-| `qdc_ecc_enc` | previous release | 6,729 | 0 | +2,030 | 10 |
-| `qdc_ecc_dec` | previous release | 10,454 | 0 | +1,963 | 10 |
-| `qdc_phy_if` | previous release | 5,920 | 0 | +1,825 | 1 |
-| `qdc_regs` | previous release | 7,811 | 0 | +2,129 | 8 |
+| unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
+|---|---|---|---|---|---|---|
+| `qdc_read_queue` | this release | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
+| `qdc_write_queue` | this release | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
+| `qdc_scheduler` | this release | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_timing_checker` | this release | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
+| `qdc_part_acct` | this release | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_refresh` | this release | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
+| `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_axi_frontend` | this release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 | |
+| `qdc_rh_tracker` | this release | 18,081 | 16 | +1,707 | 13 | |
+| `qdc_phy_if` | previous release | 5,920 | 0 | +1,825 | 1 | |
+| `qdc_regs` | previous release | 7,811 | 0 | +2,129 | 8 | |
 
-The whole design (`make synth`) was started on this release's RTL with SAT-based resource sharing turned off and
-did not finish: ABC's technology mapping of the flattened design ran for over two and a half hours. The queues, the
-scheduler, the timing checker and the refresh unit of this release have not been synthesized, so the 325 MHz target
-is not shown for the whole block.
+The first eight rows were run with the hierarchy kept and the last four flattened. The stages of the design review
+(DR-10 and DR-11) measure as below. Each figure is the worst setup slack into the stage's registers from the
+`STAGE` line of the unit's run, and "from flops" is the worst path that starts at a register of the unit.
+
+| stage | make target | slack (ps) | logic depth | worst path |
+|---|---|---|---|---|
+| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +1,146 | 29 | `tc_issue_i` to `col_second_s1a_o` |
+| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| S1b, from flops | `make synth TOP=qdc_scheduler` | +680 | 47 | `sched_col_pick_o` to `sched_row_pick_o` |
+| S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
+| S2, from flops | `make synth TOP=qdc_timing_checker` | +1,238 | 38 | rank busy timer to `tc_bank_state_o` |
+| row hits, read queue | `make synth TOP=qdc_read_queue` | +1,781 | 14 | `fe_rq_install_i` to `hit_o` |
+| row hits, write queue | `make synth TOP=qdc_write_queue` | +1,359 | 23 | `fe_wq_install_i` to `hit_o` |
+| ECC encoder, syndrome stage | `make synth TOP=qdc_ecc_enc` | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| ECC encoder, burst stage | `make synth TOP=qdc_ecc_enc` | +2,774 | 5 | `valid_s1_q` to `enc_phy_burst_o` |
+| ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| ECC decoder, correction stage | `make synth TOP=qdc_ecc_dec` | +2,145 | 16 | `syndrome1_s1_q` to `dec_data_q` |
+
+The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two
+and a half hours on about 718,000 gates without finishing. With the hierarchy kept, a run on this release's RTL took
+six minutes for the coarse passes and 70 minutes to map every module alphabetically ahead of the timing checker, and
+then spent over 50 minutes of ABC on the timing checker's own logic (about 82,000 gates with the 64 bank machines
+flattened into it). The write queue's own logic, which took 23 minutes in its unit run, was still to come. That run
+had not finished when these figures were recorded, two hours after its start, so the 325 MHz target is shown unit
+by unit above, with 20% of the cycle outside each unit's ports, and not for paths that cross units.
 
 ## Known issues
 
@@ -156,8 +186,12 @@ Targets:
 - The isolation target is missed in same-bank refresh mode, 98 cycles against 83.
 - `test_floor`: a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some
   windows. A refresh near a window's end blocks the bank for longer than the partition can recover.
-- The whole-design synthesis did not finish, so DR-10 and DR-11 are not shown at 325 MHz. `qdc_part_acct` maps to
-  a logic depth of 30 against the budget of about 18.
+- The whole-design synthesis does not finish within an hour, so DR-10 and DR-11 are shown only by the unit runs of
+  the scheduler and the timing checker, and paths that cross units are not timed. ABC maps the timing checker's own
+  logic in about 80 minutes and the write queue's in about 23.
+- The scheduler maps to about 319,000 cells, about 130,000 of them in each of the two S1a units
+  (`qdc_sched_select`), and S1b from the scheduler's ports has the least slack of any unit (+379 ps at a logic
+  depth of 45).
 
 Design:
 
