@@ -162,6 +162,7 @@ The first eight rows were run with the hierarchy kept and the last four flattene
 | S2, from flops | `make synth TOP=qdc_timing_checker` | +1,238 | 38 | rank busy timer to `tc_bank_state_o` |
 | row hits, read queue | `make synth TOP=qdc_read_queue` | +1,781 | 14 | `fe_rq_install_i` to `hit_o` |
 | row hits, write queue | `make synth TOP=qdc_write_queue` | +1,359 | 23 | `fe_wq_install_i` to `hit_o` |
+| accounting order | `make synth TOP=qdc_part_acct` | +2,277 | 15 | `vt_q` to `goes_before_q` |
 | ECC encoder, syndrome stage | `make synth TOP=qdc_ecc_enc` | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
 | ECC encoder, burst stage | `make synth TOP=qdc_ecc_enc` | +2,774 | 5 | `valid_s1_q` to `enc_phy_burst_o` |
 | ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
