@@ -170,11 +170,15 @@ The first eight rows were run with the hierarchy kept and the last four flattene
 
 The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two
 and a half hours on about 718,000 gates without finishing. With the hierarchy kept, a run on this release's RTL took
-six minutes for the coarse passes and 70 minutes to map every module alphabetically ahead of the timing checker, and
-then spent over 50 minutes of ABC on the timing checker's own logic (about 82,000 gates with the 64 bank machines
-flattened into it). The write queue's own logic, which took 23 minutes in its unit run, was still to come. That run
-had not finished when these figures were recorded, two hours after its start, so the 325 MHz target is shown unit
-by unit above, with 20% of the cycle outside each unit's ports, and not for paths that cross units.
+six minutes for the coarse passes, 70 minutes to map every module alphabetically ahead of the timing checker, and 57
+minutes of ABC on the timing checker's own logic (about 82,000 gates with the 64 bank machines flattened into it).
+The write queue's own logic, the last module, took 23 minutes in its unit run. That run had not finished when these
+figures were recorded, two hours after its start, so the 325 MHz target is shown unit by unit above, with 20% of the
+cycle outside each unit's ports, and not for paths that cross units.
+
+Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
+but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
+the bank machines stay below the size that keeps a module.
 
 ## Known issues
 
@@ -189,7 +193,7 @@ Targets:
   windows. A refresh near a window's end blocks the bank for longer than the partition can recover.
 - The whole-design synthesis does not finish within an hour, so DR-10 and DR-11 are shown only by the unit runs of
   the scheduler and the timing checker, and paths that cross units are not timed. ABC maps the timing checker's own
-  logic in about 80 minutes and the write queue's in about 23.
+  logic in about an hour and the write queue's in about 23 minutes.
 - The scheduler maps to about 319,000 cells, about 130,000 of them in each of the two S1a units
   (`qdc_sched_select`), and S1b from the scheduler's ports has the least slack of any unit (+379 ps at a logic
   depth of 45).
