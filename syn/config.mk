@@ -23,9 +23,8 @@ export SYNTH_HDL_FRONTEND = slang
 # design without finishing.
 export SYNTH_ARGS = -noabc -nofsm -noshare
 # Modules above about 1,000 gate equivalents keep their hierarchy, so ABC maps
-# each of them alone and a module used twice is mapped once per instance. ABC
-# on the flattened controller ran for over two and a half hours without
-# finishing. With the hierarchy kept, the flow's first coarse pass still runs
+# each of them alone. ABC on the flattened controller ran for over two and a
+# half hours without finishing. With the hierarchy kept, the flow's first coarse pass still runs
 # FSM extraction and sharing, one module at a time, and that pass finishes in
 # minutes. OpenSTA times the flattened netlist end to end.
 export SYNTH_HIERARCHICAL ?= 1
