@@ -130,8 +130,7 @@ Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
 only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,000 gate
 equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
-inputs arrive 20% of the cycle after the clock, so a path from a port is charged about 560 ps more than the same
-path from a flop of the driving unit. Besides the worst path, the report gives the worst path into the registers of
+inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the worst path, the report gives the worst path into the registers of
 each pipeline stage (`STAGE` lines).
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
@@ -178,7 +177,7 @@ cycle outside each unit's ports, and not for paths that cross units.
 
 Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
 but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
-the bank machines stay below the size that keeps a module.
+the bank machines stay flattened.
 
 ## Known issues
 
