@@ -49,12 +49,11 @@ DR-9   A row-hit stream keeps PREab from fitting, so REFab     high     Urgent r
 DR-10  The S2 issue loop is about 45 gate levels.              high     Registered 4-bit earliest-slot codes, fixed lane     ``make synth TOP=qdc_timing_checker``:
                                                                         order, precomputed counter loads.                    S2 +689 ps from the unit's ports and
                                                                                                                              +1,238 ps from its flops (README). The
-                                                                                                                             whole design has not been timed.
+                                                                                                                             whole design meets timing, +583 ps.
 DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split into S1a and S1b with an "older and same    ``make synth TOP=qdc_scheduler``: S1a
                                                                         partition" matrix; masks over two cycles.            +1,146 ps and S1b +379 ps from the
                                                                                                                              unit's ports, S1b +680 ps from its flops
-                                                                                                                             (README). The whole design has not been
-                                                                                                                             timed.
+                                                                                                                             (README). The whole design: +583 ps.
 DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
        isolation tail fails.                                            without a read of an urgent partition go first.      and ``test_isolation_all_bank_refresh``;
                                                                                                                              the same-bank figure misses the target

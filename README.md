@@ -172,9 +172,9 @@ and a half hours on about 718,000 gates without finishing. With the hierarchy ke
 RTL in 2 hours 25 minutes (8,225 s of CPU) at 872,450 cells and 112,645 square microns. It took six minutes for the
 coarse passes, 70 minutes to map every module alphabetically ahead of the timing checker, 57 minutes of ABC on the
 timing checker's own logic (about 82,000 gates with the 64 bank machines flattened into it) and about 20 minutes on
-the write queue's own logic. Its slow-corner timing had not finished when these figures were recorded, so the 325
-MHz target is shown unit by unit above, with 20% of the cycle outside each unit's ports, and not for paths that
-cross units.
+the write queue's own logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at
+no failing endpoint, on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. The
+stage figures above come from the unit runs, whose ports carry 20% of the cycle on each side.
 
 Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
 but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
@@ -192,8 +192,8 @@ Targets:
 - `test_floor`: a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some
   windows. A refresh near a window's end blocks the bank for longer than the partition can recover.
 - The whole-design synthesis takes about two and a half hours, not one. ABC maps the timing checker's own logic in
-  about an hour and the write queue's in about 20 minutes. DR-10 and DR-11 are shown only by the unit runs of the
-  scheduler and the timing checker, and paths that cross units have not been timed.
+  about an hour and the write queue's in about 20 minutes. The stage slacks of DR-10 and DR-11 come from the unit
+  runs of the scheduler and the timing checker.
 - The scheduler maps to about 319,000 cells, about 130,000 of them in each of the two S1a units
   (`qdc_sched_select`), and S1b from the scheduler's ports has the least slack of any unit (+379 ps at a logic
   depth of 45).
