@@ -170,9 +170,9 @@ The first eight rows were run with the hierarchy kept and the last four flattene
 The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two
 and a half hours on about 718,000 gates without finishing. With the hierarchy kept, Yosys finished this release's
 RTL in 2 hours 25 minutes (8,225 s of CPU) at 872,450 cells, 32 of them macros, and 112,645 square microns. It took
-six minutes for the coarse passes, 70 minutes to map every module alphabetically ahead of the timing checker, 57 minutes of ABC on the
-timing checker's own logic (about 82,000 gates with the 64 bank machines flattened into it) and about 20 minutes on
-the write queue's own logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at
+six minutes for the coarse passes, 70 minutes to map every module alphabetically ahead of the timing checker, 57
+minutes of ABC on the timing checker's own logic (about 82,000 gates with the 64 bank machines flattened into it)
+and about 20 minutes on the write queue's own logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at
 no failing endpoint, on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. The
 stage figures above come from the unit runs, whose ports carry 20% of the cycle on each side.
 
