@@ -27,7 +27,8 @@ DR-2   A capped partition keeps its pool-backed ready bit; a   high     Pool onl
                                                                                                                              ready bit with a matching request is
                                                                                                                              accepted
 DR-3   A read waiting on a fill that returns uncorrectable     high     Poison bit per write entry; SLVERR on forwarding; an top: ``test_poisoned_fill``; queue:
-       gets garbage with OKAY; a full rewrite stays poisoned.           all-ones byte mask clears it.                        ``test_poisoned_fill``
+       gets garbage with OKAY; a full rewrite stays poisoned.           all-ones byte mask clears it.                        ``test_poisoned_fill``;
+                                                                                                                             top: ``test_ecc_poison_rules``
 DR-4   A toggle handshake across the APB crossing replays or   high     Four-phase level handshake; each side ignores the    unit: ``test_regs_unit`` (each reset alone
        invents an access after a reset of one side.                     other until it has seen it low; PSLVERR during core  after odd and even counts and
                                                                         reset.                                               mid-transfer, first-cycle access); top:
@@ -115,9 +116,10 @@ RV-4   A read matching an entry on which an older DRAM read    low      The note
 RV-5   The timing checker has no testbench of its own.         medium   dv/unit/timing drives random and directed picks      unit: ``dv/unit/timing``; mutants M16 to
                                                                         against a model of every timing rule and checks that M20 killed
                                                                         each legal pick issues at its earliest slot.
-RV-6   The mutants of the front end, scheduler and timing      medium   The timing checker's rows run against its unit       README known issues
-       checker are not run.                                             testbench. The front-end and scheduler rows still
-                                                                        need a top-level build each and are not run.
+RV-6   The mutants of the front end, scheduler and timing      medium   The timing checker's rows run against its unit       ``make mutants``: M01, M04, M11 to M14,
+       checker are not run.                                             testbench. Each front-end and scheduler row builds   M32 to M34 killed by ``test_kill``, M03
+                                                                        a top-level simulator of its own at -O0 through      proved equivalent by eqy
+                                                                        ccache and runs a short directed test.
 RV-7   The directed tests for the forced write mode (SR-1) and medium   Both written from the interface's Scheduling         top: ``test_forced_write_mode``,
        the hit-streak cap (SR-5) are not written.                       section.                                             ``test_hit_streak_cap``,
                                                                                                                              ``test_hit_streak_cap_urgent``

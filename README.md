@@ -91,8 +91,9 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
 checks for latches, loops, undriven and multiply driven nets), `make test` (unit and top-level tests with
 assertions on) and `make mutants`. `.ci/run` installs the Python packages listed in `dv/requirements.txt` and the
-rumur package first. A test listed as a known issue runs as an expected failure and does not fail CI. `make model`
-runs the ordering models with rumur and `make synth` runs synthesis on ASAP7. Neither is part of CI.
+rumur and ccache packages first. A test listed as a known issue runs as an expected failure and does not fail CI.
+`make model` runs the ordering models with rumur, `make coverage` measures code coverage and `make synth` runs
+synthesis on ASAP7. None of the three is part of CI.
 
 ## Measured results
 
@@ -122,6 +123,27 @@ two rows, against three times its mean latency with the others idle. Both target
 | isolation, same-bank refresh | p99 within 3 x idle (83 cycles) | 98 cycles |
 | isolation, all-bank refresh (reported, not a target) | 93.8 cycles | 144 cycles |
 
+`make coverage` runs the unit benches of the queues, the timing checker, the tracker and the accounting unit, and
+every top-level test, on Verilator with line and user coverage (`QDC_COVERAGE=1`, built under `build/coverage`). It
+merges the coverage files with `verilator_coverage`, reports line and branch coverage of `rtl/` per unit and file
+with the uncovered blocks and branches, and counts every cover property of the bound checkers. Checkers and macro
+models are left out. The target is 90% of lines and of branches after the waivers in `dv/coverage_waivers.tsv`, each
+with its reason. A missing or unreadable coverage file, an unreached cover property or a waiver that removes nothing
+fails the target.
+
+| measure | target | measured |
+|---|---|---|
+| RTL lines, after waivers | 90% | 99.7% (3,159 of 3,170) |
+| RTL branches, after waivers | 90% | 98.7% (907 of 919) |
+| cover properties of the checkers | every one | 32 of 32 |
+
+The run took 26 minutes with three jobs, and its simulations run about 1.8 times slower than in `make test-top`.
+`test_scrub_read_auto_precharge` was added during that run and was run with coverage on its own before the report.
+The remaining holes are the ROW_BITS clamp of the address map and of the scrub unit, APB accesses refused for a
+strobe error or a core in reset, the scrub unit's default state arm, saturation of the error-log counts, the
+refresh owed counts and the accounting sums, two ACTs to one rank in one cycle, a write launch at wheel offset 0
+and WM_HIGH at or below WM_LOW.
+
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
 `scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. A front-end or scheduler mutant needs
 a top-level simulator of its own. It is built with the Verilator flags and defines of `dv/test_runner.py` and
@@ -129,8 +151,7 @@ compiled at -O0 through ccache, so a mutant recompiles only the generated files 
 design is built the same way first, and every top-level killer must pass on it, because a killer that failed there
 would count every mutant as killed. A build error or a wall-clock time-out fails the run and is never a kill.
 
-The table holds 39 rows. The 36 rows of every unit except the observability unit run in CI. 34 are killed, one is
-proved equivalent and one is waived:
+The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved equivalent and one is waived:
 
 - M03 makes the address map clamp a row count equal to ROW_BITS_MIN to ROW_BITS_MIN, which it already is. eqy
   proves the mutated `qdc_addr_map` equivalent to the original (`mutants/eqy/M03.eqy`, result in
@@ -139,26 +160,26 @@ proved equivalent and one is waived:
   at that value, so no port-level test can see it.
 
 The front-end and scheduler rows are killed by short directed tests in `dv/tests/test_kill.py` whose watchdogs are
-a few hundred cycles, so a mutant that stops traffic fails quickly. The observability rows (M42 to M44) are not run
-in CI. The register unit test kills M42 and M43 but not M44, and the unit waits for top-level tests of the error log
-and the counters. Four rows whose lines were rewritten left
-the table and four rows were drawn in their units in their place, and nine rows were drawn for the accounting,
-tracker and observability units. Rows whose lines only moved keep their text with the new line number.
+a few hundred cycles, so a mutant that stops traffic fails quickly. The observability and scrub rows are killed by
+top-level tests of the error log, the counters and patrol scrub. Four rows whose lines were rewritten left the
+table and four rows were drawn in their units in their place, nine rows were drawn for the accounting, tracker and
+observability units, and two for the scrub unit. Rows whose lines only moved keep their text with the new line
+number.
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
 only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,000 gate
 equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
-inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the worst path, the report gives the worst path into the registers of
-each pipeline stage (`STAGE` lines).
+inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the
+worst path, the report gives the worst path into the registers of each pipeline stage (`STAGE` lines).
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_read_queue` | this release | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
-| `qdc_write_queue` | this release | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
-| `qdc_scheduler` | this release | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_read_queue` | this release, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
+| `qdc_write_queue` | this release, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
+| `qdc_scheduler` | this release, before patrol scrub | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_timing_checker` | this release | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
-| `qdc_part_acct` | this release | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_part_acct` | this release, before patrol scrub | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
 | `qdc_refresh` | this release | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
 | `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
 | `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
@@ -167,7 +188,9 @@ each pipeline stage (`STAGE` lines).
 | `qdc_phy_if` | previous release | 5,920 | 0 | +1,825 | 1 | |
 | `qdc_regs` | previous release | 7,811 | 0 | +2,129 | 8 | |
 
-The first eight rows were run with the hierarchy kept and the last four flattened. The stages of the design review
+The first eight rows were run with the hierarchy kept and the last four flattened. Patrol scrub changed the queues,
+the scheduler and the accounting unit's charge rule after their runs, and the scrub unit itself, the read-latency
+stamps and the split register file have not been synthesized. The stages of the design review
 (DR-10 and DR-11) measure as below. Each figure is the worst setup slack into the stage's registers from the
 `STAGE` line of the unit's run, and "from flops" is the worst path that starts at a register of the unit.
 
@@ -186,14 +209,15 @@ The first eight rows were run with the hierarchy kept and the last four flattene
 | ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
 | ECC decoder, correction stage | `make synth TOP=qdc_ecc_dec` | +2,145 | 16 | `syndrome1_s1_q` to `dec_data_q` |
 
-The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two
-and a half hours on about 718,000 gates without finishing. With the hierarchy kept, Yosys finished this release's
-RTL in 2 hours 25 minutes (8,225 s of CPU) at 872,450 cells, 32 of them macros, and 112,645 square microns. It took
-six minutes for the coarse passes, 70 minutes to map every module alphabetically ahead of the timing checker, 57
-minutes of ABC on the timing checker's own logic (about 82,000 gates with the 64 bank machines flattened into it)
-and about 20 minutes on the write queue's own logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at
-no failing endpoint, on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. The
-stage figures above come from the unit runs, whose ports carry 20% of the cycle on each side.
+The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two and
+a half hours on about 718,000 gates without finishing. With the hierarchy kept, Yosys finished this release's RTL
+before patrol scrub, the read-latency maximum and the register-file split in 2 hours 25 minutes (8,225 s of CPU) at
+872,450 cells, 32 of them macros, and 112,645 square microns. It took six minutes for the coarse passes, 70 minutes
+to map every module alphabetically ahead of the timing checker, 57 minutes of ABC on the timing checker's own logic
+(about 82,000 gates with the 64 bank machines flattened into it) and about 20 minutes on the write queue's own
+logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at no failing endpoint,
+on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. The stage figures above
+come from the unit runs, whose ports carry 20% of the cycle on each side.
 
 Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
 but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
@@ -216,6 +240,9 @@ Targets:
 - The scheduler maps to about 319,000 cells, about 130,000 of them in each of the two S1a units
   (`qdc_sched_select`), and S1b from the scheduler's ports has the least slack of any unit (+379 ps at a logic
   depth of 45).
+- Many paths that meet timing are well past the budget of about 18 gate levels a cycle (S1b 45 to 47, S2 38, the
+  whole design 40, the accounting unit and the write queue 30, fanout buffers included). Every synthesis figure is
+  before placement, with ideal clocks and no wire load, so placement may take the S1b margin.
 
 Design:
 
@@ -230,8 +257,8 @@ Design:
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
   earlier in the order.
 - A fill request is not withdrawn once the read queue has taken it, so up to four fills (three while a scrub read
-  waits) of a capped or ACT-limited partition keep their read indexes until the cap lifts, and a read waiting on such a partition's partial entry waits
-  as long. A fill is also not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
+  waits) of a capped or ACT-limited partition keep their read indexes until the cap lifts, and a read waiting on
+  such a partition's partial entry waits as long. A fill is also not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
 - Timing checker (`dv/unit/timing` known issues): a maintenance command waits one cycle after any command of its
   rank; REFab and RFMab wait for ACT + tRC of every bank rather than tRP after its precharge; a PRE requested on the
   maintenance port goes out on lane 3. The refresh unit never sends PRE there.
@@ -262,8 +289,23 @@ Verification:
 - The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name.
 - The tracker's tie-break among equal counts and its rule that empty entries match no row cannot be seen at its
   port, so faults there survive every test.
-- The mutants of the front end, the scheduler and the observability units are drawn but not run. The first two need
-  a top-level build for each mutant, and the last has no tests of its own.
+- A unit-level mutant counts as killed on any failing exit of its test, with no check that a testbench check or
+  assertion caused it. Top-level mutants must show such a failure.
+- The top-level build passes `-MAKEFLAGS OPT_SLOW=-O0`, which has no effect because cocotb runs make itself, and
+  `--build-jobs` set to the machine's core count, which also sets how Verilator groups the generated C++.
+- The top-level tests see only zero high halves of the counters, because no run takes a counter past bit 31. The
+  high-half latch across counters and the wrap at 2^48 are tested only in the register unit testbench.
+- DRAM_TIME is tested with one partition per bank only, so a PRE forced on another partition's open row is not
+  covered. CAPPED is checked within 4 cycles per window, and the counts after a clear under traffic within a
+  4-cycle margin. `test_max_read_latency_saturates` simulates 65,700 cycles and takes about three minutes.
+- The scrub interval is checked loosely (consecutive scrub reads more than INTERVAL and at most INTERVAL + 200
+  cycles apart), the lowest priority of scrub is not checked at the ports, and a SCRUB_POS move allows up to two
+  reads of the old walk, because the cycle in which the write lands in the core cannot be seen.
+- Line coverage counts procedural blocks only, so the 606 continuous assignments are outside the figure, and
+  there is no condition or expression coverage. Three coverage waivers hide arms that Verilator does not measure
+  (arms of a function that end in `return`), not unreachable code. Coverage is merged per module, so one of the 64
+  bank machines reaching a line counts for all of them. The ECC and PHY and register unit benches are not built
+  with coverage.
 - The ordering models leave out the fatal PHY error, so the write-side drain after it is shown only by tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - The non-mesh path of the top-level environment can present a request against a ready bit one cycle old. The
