@@ -290,6 +290,9 @@ Verification:
 - The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name.
 - The tracker's tie-break among equal counts and its rule that empty entries match no row cannot be seen at its
   port, so faults there survive every test.
+- A clean CI run takes 28.5 minutes, within the half hour of the requirements but past the aim of about 20 minutes
+  set when the front-end and scheduler mutants joined. One attempt was made (top-level mutants at -O0 through
+  ccache, four at a time, with short directed killers). The unit rows of the timing checker take the longest.
 - A unit-level mutant counts as killed on any failing exit of its test, with no check that a testbench check or
   assertion caused it. Top-level mutants must show such a failure.
 - The top-level build passes `-MAKEFLAGS OPT_SLOW=-O0`, which has no effect because cocotb runs make itself, and
