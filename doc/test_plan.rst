@@ -90,6 +90,10 @@ test_scrub_smoke: ``test_scrub_wraps_at_*``                              the wal
 test_kill: ``test_line_round_trips``                                     full and partial writes and reads on each rank alone, short watchdog
 test_kill: ``test_return_buffer_full_release``                           60 reads behind a held R channel, then released
 test_kill: ``test_write_batch_under_read_stream``                        a write batch starts at WM_HIGH while reads keep waiting
+test_progress: ``test_progress_writes_at_lowest_virtual_time``           writes of the partition with the least virtual time beside saturating reads
+test_progress: ``test_progress_read_waits_on_far_ahead_writer``          reads waiting on fills and unsent writes of a partition far ahead in virtual time
+test_progress: ``test_progress_weights_15_and_1_mixed``                  weights 15 and 1, mixed reads, full and partial writes on shared lines
+test_progress: ``test_progress_read_waits_on_capped_writer``             reads waiting on writes of a partition held at a 10% ceiling
 ======================================================================== ===============================================================
 
 Unit testbenches

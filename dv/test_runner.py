@@ -124,6 +124,12 @@ TESTS = {
         "test_max_read_latency_saturates",
         "test_counter_registers",
     ],
+    "test_progress": [
+        "test_progress_writes_at_lowest_virtual_time",
+        "test_progress_read_waits_on_far_ahead_writer",
+        "test_progress_weights_15_and_1_mixed",
+        "test_progress_read_waits_on_capped_writer",
+    ],
     "test_scrub": [
         "test_scrub_corrects_single_device",
         "test_scrub_read_auto_precharge",
