@@ -174,6 +174,7 @@ class DeviceModel:
         # a quarter of tREFI breaks the refresh block rule.
         self.block_margin = 128
         self.check_rfm_pending = True
+        self.observers = []  # objects with read_issued(command, key, burst, due) and write_issued(command, key)
         self.reset()
 
     def reset(self):
@@ -454,6 +455,8 @@ class DeviceModel:
             due = command.cycle + (command.slot + t.cwl) // SLOTS
             self._need(due not in self.pending_writes, "data_bus_overlap", command, "two write bursts in one cycle")
             self.pending_writes[due] = ((command.slot + t.cwl) % SLOTS, key, command)
+            for observer in self.observers:
+                observer.write_issued(command, key)
 
         if command.ap:
             if command.code == CMD_RD:
@@ -473,9 +476,13 @@ class DeviceModel:
         if fault is not None:
             self.fault_cycles.append(due)
             if fault[0] == "drop":
+                for observer in self.observers:
+                    observer.read_issued(command, key, None, None)
                 return
             due += fault[1]
         self.pending_reads.append([due, burst, command])
+        for observer in self.observers:
+            observer.read_issued(command, key, burst, due)
 
     def _precharge_all(self, command, rank, banks):
         self._check_pre_spacing(rank, command)

@@ -4,7 +4,6 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from . import ecc_ref
-from .device_model import CMD_WR
 from .env import INT_CE_THRESHOLD, INT_POISONED_FILL, INT_UE, REG_INT_ENABLE, REG_INT_STATUS, value_of
 
 # ERROR LOG REGISTERS
@@ -105,25 +104,13 @@ class ReadRecorder:
         self.reads = []
         self.writes = []  # (cycle, key)
         self.taken = 0
-        original_issue = device._issue_read
-        original_column = device._column
+        device.observers.append(self)
 
-        def issue(command, key):
-            before = len(device.pending_reads)
-            original_issue(command, key)
-            if len(device.pending_reads) > before:
-                due, burst, _ = device.pending_reads[-1]
-                self.reads.append(BurstRead(command.cycle, key, burst, due))
-            else:
-                self.reads.append(BurstRead(command.cycle, key, None))
+    def read_issued(self, command, key, burst, due):
+        self.reads.append(BurstRead(command.cycle, key, burst, due))
 
-        def column(command, rank, bank, key):
-            original_column(command, rank, bank, key)
-            if command.code == CMD_WR:
-                self.writes.append((command.cycle, key))
-
-        device._issue_read = issue
-        device._column = column
+    def write_issued(self, command, key):
+        self.writes.append((command.cycle, key))
 
     def new_reads(self, until=None):
         """Reads issued since the last call, or those issued before cycle until, each with its reference decode."""
