@@ -470,6 +470,13 @@ partitions add up to no more than 60 and its requests are not all row misses. Am
 neither urgent nor capped, DRAM time over any 20,000 cycles divides in proportion to the weights within 5% of each
 share.
 
+A floor protects a latency-sensitive tenant only when it covers the tenant's own demand in charged DRAM time, so
+firmware sizes FLOOR_PCT from that demand rather than from the share it wants. For a tenant that sends r requests
+per cycle (1 is the peak of one line per cycle), of which a fraction m are row misses, FLOOR_PCT is at least
+100 x r x (8 + m x (ACT_COST + PRE_COST)) / 8, rounded up. Random reads at 10% of peak with both costs at 8 are all
+row misses and need a floor of 30. With a smaller floor the tenant stops being urgent whenever its usage passes the
+floor, and it is then served by weight alone, so its tail latency follows the load of the others.
+
 Refresh and row hammer
 ----------------------
 

@@ -52,7 +52,7 @@ test_frontend: ``test_reads_after_phy_fatal``                            queued 
 test_frontend: ``test_capped_read_credit_after_phy_fatal``               a capped partition's read credit after the error
 test_frontend: ``test_error_reads_within_reserves``                      error reads count against their partition's reserve
 test_partition: ``test_fairness_*``                                      weights 4:3:2:1 with row conflicts on one partition, target within 5%
-test_partition: ``test_isolation_*``                                     p99 latency of a 10% reader beside 15 saturating partitions
+test_partition: ``test_isolation_*``                                     p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for
 test_partition: ``test_floor``                                           a 50% floor met over whole windows
 test_partition: ``test_ceiling_beside_normal_partition``                 the ceiling and its overshoot bound, DR-2
 test_partition: ``test_reconfigure_at_ceiling``                          a commit under traffic while capped takes effect at the boundary

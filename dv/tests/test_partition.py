@@ -1,3 +1,4 @@
+import math
 import os
 import random
 from collections import defaultdict
@@ -5,10 +6,24 @@ from collections import defaultdict
 import cocotb
 from cocotb.triggers import RisingEdge
 
-from qdc_tb.device_model import CMD_RD, CMD_WR
+from qdc_tb.device_model import (
+    CMD_ACT,
+    CMD_PRE,
+    CMD_PREAB,
+    CMD_PRESB,
+    CMD_RD,
+    CMD_REFAB,
+    CMD_REFSB,
+    CMD_RFMAB,
+    CMD_RFMSB,
+    CMD_WR,
+    NUM_BA,
+    NUM_BG,
+)
 from qdc_tb.env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, Config, PartitionStream, TopEnv, \
     value_of
 from qdc_tb.part_model import (
+    COLUMN_COST,
     ACT_OVERSHOOT,
     NUM_PART,
     REG_PART_CFG0,
@@ -306,14 +321,98 @@ async def test_fairness_conflict_on_weight_1(dut):
 
 # ISOLATION
 
+VICTIM_PERCENT = 10  # of peak, one read per cycle
+RANK_CODES = (CMD_PREAB, CMD_REFAB, CMD_RFMAB)
+SET_CODES = (CMD_PRESB, CMD_REFSB, CMD_RFMSB)
+CAUSES = ("refresh or RFM of its bank", "another partition's row in its bank", "write batch",
+          "data bus and queueing only")
+
+
+def demand_floor_pct(percent_of_peak, acct):
+    """FLOOR_PCT that covers a random reader's own charged DRAM time, a RD, an ACT and a PRE for every read."""
+    return math.ceil(percent_of_peak * (COLUMN_COST + acct.act_cost + acct.pre_cost) / SLOTS)
+
+
+class BankHistory:
+    """Commands that touch each bank, from the slot-interface trace, for the wait of one read."""
+
+    def __init__(self, trace):
+        self.events = defaultdict(list)  # bank -> commands that open, close or refresh it
+        self.writes = []
+        for command in trace:
+            if command.code == CMD_WR:
+                self.writes.append(command.cycle)
+            if command.code in RANK_CODES:
+                banks = [(command.rank, bg, ba) for bg in range(NUM_BG) for ba in range(NUM_BA)]
+            elif command.code in SET_CODES:
+                banks = [(command.rank, bg, command.ba) for bg in range(NUM_BG)]
+            else:
+                banks = [(command.rank, command.bg, command.ba)]
+            for bank in banks:
+                self.events[bank].append(command)
+
+    def open_row(self, bank, cycle):
+        """Row open in the bank when the cycle starts, or None."""
+        row = None
+        for command in self.events[bank]:
+            if command.cycle >= cycle:
+                break
+            if command.code == CMD_ACT:
+                row = command.row
+            elif command.code in (CMD_PRE,) + RANK_CODES + SET_CODES or (command.code in (CMD_RD, CMD_WR)
+                                                                          and command.ap):
+                row = None
+        return row
+
+    def causes(self, bank, row, first, last):
+        """Causes of a wait, and (maintenance commands, other partitions' ACTs, WRs) counted in it."""
+        found = set()
+        during = [command for command in self.events[bank] if first <= command.cycle <= last]
+        maintenance = sum(1 for command in during if command.code in RANK_CODES + SET_CODES)
+        if maintenance:
+            found.add(CAUSES[0])
+        foreign = [command.row for command in during if command.code == CMD_ACT
+                   and command.row != row and owner(0, 0, 0, command.row, 0) != 0]
+        opened = self.open_row(bank, first)
+        if foreign or (opened is not None and opened != row and owner(0, 0, 0, opened, 0) != 0):
+            found.add(CAUSES[1])
+        writes = sum(1 for cycle in self.writes if first <= cycle <= last)
+        if writes:
+            found.add(CAUSES[2])
+        return found or {CAUSES[3]}, (maintenance, len(foreign), writes)
+
+
+def log_tail_causes(env, reads, bound, mode):
+    """Logs what each victim read above the bound waited for, and a table of the causes."""
+    history = BankHistory(env.device.trace)
+    counts = defaultdict(int)
+    slow = [request for request in reads if request.r_cycle - request.accept_cycle > bound]
+    for request in slow:
+        rank, bg, ba, row, _ = env.config.decode(request.addr >> 6)
+        found, (maintenance, foreign, writes) = history.causes((rank, bg, ba), row, request.accept_cycle,
+                                                               request.r_cycle)
+        for cause in found:
+            counts[cause] += 1
+        cocotb.log.info("%s: read of rank %d bg %d ba %d row %#x accepted in cycle %d waited %d cycles with %d "
+                        "maintenance commands, %d foreign ACTs to its bank and %d WRs: %s", mode, rank, bg, ba, row,
+                        request.accept_cycle, request.r_cycle - request.accept_cycle, maintenance, foreign, writes,
+                        ", ".join(sorted(found)))
+    lines = [f"{'cause':<40} {'reads':>5}"] + [f"{cause:<40} {counts[cause]:>5}" for cause in CAUSES]
+    cocotb.log.info("%s: causes of the %d reads above %d cycles (a read may have several)\n%s", mode, len(slow),
+                    bound, "\n".join(lines))
+    if RESULTS:
+        with open(RESULTS, "a") as handle:
+            handle.write(f"isolation_causes_{mode} {len(slow)} reads above {bound}: "
+                         + ", ".join(f"{cause} {counts[cause]}" for cause in CAUSES) + "\n")
+
 
 async def isolation(dut, same_bank):
     """Partition 0 reads at 10% of peak, first alone, then beside 15 saturating partitions."""
     rng = random.Random(SEED + 300 + int(same_bank))
     parts = [PartCfg() for _ in range(NUM_PART)]
-    parts[0] = PartCfg(weight=4, floor_pct=15, reserve=8)
+    parts[0] = PartCfg(weight=4, floor_pct=demand_floor_pct(VICTIM_PERCENT, AcctCfg()), reserve=8)
     env = await bring_up(dut, parts, same_bank=same_bank)
-    victim = paced_reads(env, rng, 0, 0.10)
+    victim = paced_reads(env, rng, 0, VICTIM_PERCENT / 100)
     env.stream_map[0] = victim
 
     idle_cycles = 2000
@@ -332,11 +431,15 @@ async def isolation(dut, same_bank):
     loaded = read_latencies(victim.sent, first, first + loaded_cycles)
     tail = percentile(loaded, 0.99)
     mode = "same_bank" if same_bank else "all_bank"
-    cocotb.log.info("%s refresh: idle latency mean %.1f over %d reads, p99 %d; loaded p99 %d, median %d over %d "
-                    "reads, %d refresh commands", mode, idle_mean, len(idle), percentile(idle, 0.99), tail,
-                    percentile(loaded, 0.5), len(loaded), env.device.refreshes(0) + env.device.refreshes(1))
+    cocotb.log.info("%s refresh: FLOOR_PCT %d, idle latency mean %.1f over %d reads, p99 %d; loaded p99 %d, median "
+                    "%d over %d reads, %d refresh commands", mode, parts[0].floor_pct, idle_mean, len(idle),
+                    percentile(idle, 0.99), tail, percentile(loaded, 0.5), len(loaded),
+                    env.device.refreshes(0) + env.device.refreshes(1))
     passed = record_bound(f"isolation_p99_{mode}", tail, ISOLATION_FACTOR * idle_mean, asserted=same_bank)
     await env.drain(limit=10000)
+    measured = [request for request in victim.sent if not request.write
+                and first <= request.accept_cycle < first + loaded_cycles and hasattr(request, "r_cycle")]
+    log_tail_causes(env, measured, percentile(loaded, 0.99), mode)
     return passed, tail, idle_mean
 
 
