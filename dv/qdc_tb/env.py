@@ -244,6 +244,9 @@ class TopEnv:
         self.command_cycles = []
         self.accepted = []  # requests in handshake order, for the partition model
         self.streams = None  # per-partition request streams of the partition mesh
+        self.queue_driven = {False: None, True: None}  # request shown by the queue driver, by channel
+        self.w_beats = deque()  # W beats after the first of error writes whose AW was taken
+        self.w_driven = False  # the queue driver shows a W beat
 
     # START AND RESET
 
@@ -293,6 +296,11 @@ class TopEnv:
         self.presented_ar.clear()
         self.presented_aw.clear()
         self.open_writes.clear()
+        self.queue_driven = {False: None, True: None}
+        self.w_beats.clear()
+        self.w_driven = False
+        for name in ("arvalid", "awvalid", "wvalid"):
+            getattr(self.dut, f"s_axi_{name}").value = 0
         lost = self.tlm.outstanding()
         self.tlm.writes.clear()
         for queue in self.tlm.reads.values():
@@ -448,28 +456,96 @@ class TopEnv:
             raise self.failure
 
     async def _mesh(self):
-        """Presents requests whose partition ready bit is set, one queued behind the one on each channel."""
+        """Presents the oldest queued request whose partition ready bit is set, on each channel.
+
+        The ready bits are read at the falling edge of the cycle in which the request shows, so a set bit is the
+        promise of that cycle. Requests go out only while the channel's AXI source is idle, so that a test can
+        still present through the sources directly.
+        """
         dut = self.dut
+        h = self.handles
         while True:
             await RisingEdge(dut.clk)
-            if self.in_reset:
+            self._queue_handshakes()
+            await FallingEdge(dut.clk)
+            if self.in_reset or self.streams is not None:
                 continue
-            if self.streams is not None:
-                continue
-            if self.pending_ar and self.ar.count() == 0:
-                ready = value_of(dut.rd_part_ready)
-                for request in self.pending_ar:
-                    if request.raw or (ready >> request.part) & 1:
-                        self.pending_ar.remove(request)
-                        self._present_read(request)
-                        break
-            if self.pending_aw and self.aw.count() == 0:
-                ready = value_of(dut.wr_part_ready)
-                for request in self.pending_aw:
-                    if request.raw or (ready >> request.part) & 1:
-                        self.pending_aw.remove(request)
-                        self._present_write(request)
-                        break
+            if self.queue_driven[False] is None and self.pending_ar and self.ar.empty() and not self.ar.active:
+                ready = value_of(h.rd_part_ready)
+                request = next((item for item in self.pending_ar if item.raw or (ready >> item.part) & 1), None)
+                if request is not None:
+                    self.pending_ar.remove(request)
+                    self._drive_read(request)
+            if self.queue_driven[True] is None and not self.w_beats and self.pending_aw and self.aw.empty() \
+                    and not self.aw.active and self.w.empty() and not self.w.active:
+                ready = value_of(h.wr_part_ready)
+                request = next((item for item in self.pending_aw if item.raw or (ready >> item.part) & 1), None)
+                if request is not None:
+                    self.pending_aw.remove(request)
+                    self._drive_write(request)
+            elif self.w_beats and self.queue_driven[True] is None and not self.w_driven:
+                self._drive_w_beat()
+
+    def _queue_handshakes(self):
+        """Handshakes of the cycle that ended, for the requests the queue driver presented.
+
+        An idle AXI source sleeps and leaves VALID alone, so the driver lowers VALID itself after each handshake.
+        """
+        dut = self.dut
+        h = self.handles
+        if self.queue_driven[False] is not None and value_of(h.s_axi_arvalid) and value_of(h.s_axi_arready):
+            self.queue_driven[False] = None
+            dut.s_axi_arvalid.value = 0
+        if self.queue_driven[True] is not None and value_of(h.s_axi_awvalid) and value_of(h.s_axi_awready):
+            request = self.queue_driven[True]
+            self.queue_driven[True] = None
+            self.w_driven = False
+            self.w_beats.extend([request] * request.length)
+            dut.s_axi_awvalid.value = 0
+            dut.s_axi_wvalid.value = 0
+        elif self.w_driven and value_of(h.s_axi_wvalid) and value_of(h.s_axi_wready):
+            self.w_driven = False
+            self.w_beats.popleft()
+            dut.s_axi_wvalid.value = 0
+
+    def _drive_read(self, request):
+        dut = self.dut
+        self.presented_ar.append(request)
+        self.queue_driven[False] = request
+        dut.s_axi_arid.value = request.rid
+        dut.s_axi_araddr.value = request.addr
+        dut.s_axi_arlen.value = request.length
+        dut.s_axi_arsize.value = request.size
+        dut.s_axi_arburst.value = request.burst
+        dut.s_axi_aruser.value = request.part
+        dut.s_axi_arvalid.value = 1
+
+    def _drive_write(self, request):
+        dut = self.dut
+        self.presented_aw.append(request)
+        self.queue_driven[True] = request
+        self.w_driven = True
+        dut.s_axi_awid.value = request.rid
+        dut.s_axi_awaddr.value = request.addr
+        dut.s_axi_awlen.value = request.length
+        dut.s_axi_awsize.value = request.size
+        dut.s_axi_awburst.value = request.burst
+        dut.s_axi_awuser.value = request.part
+        dut.s_axi_awvalid.value = 1
+        dut.s_axi_wdata.value = int.from_bytes(request.data, "little")
+        dut.s_axi_wstrb.value = request.strb
+        dut.s_axi_wlast.value = int(request.length == 0)
+        dut.s_axi_wvalid.value = 1
+
+    def _drive_w_beat(self):
+        """The next of the remaining W beats of an error write whose AW was taken."""
+        dut = self.dut
+        request = self.w_beats[0]
+        self.w_driven = True
+        dut.s_axi_wdata.value = int.from_bytes(request.data, "little")
+        dut.s_axi_wstrb.value = request.strb
+        dut.s_axi_wlast.value = int(len(self.w_beats) == 1)
+        dut.s_axi_wvalid.value = 1
 
     # PARTITION MESH
 
@@ -777,3 +853,4 @@ class PartitionStream:
 
 async def settle():
     await Timer(1, unit="ps")
+

@@ -163,8 +163,10 @@ async def test_counters_against_traffic(dut):
     compare(seen, expected, "after the second run")
 
     # CLEAR under traffic: events more than two cycles from it are counted or dropped, those near it either way
+    before = len(env.accepted)
     traffic = cocotb.start_soon(owned_traffic(env, rng, 300))
-    await env.cycles(300)
+    while len(env.accepted) < before + 150:
+        await env.cycles(1)
     issued = env.cycle
     await env.reg_write(REG_PERF_CTRL, PERF_CLEAR)
     answered = env.cycle
