@@ -35,6 +35,7 @@ test                                                                     what it
 ``test_two_merged_partials``                                             a read of a line with two merged partial writes
 ``test_core_reset_mid_traffic``                                          core reset alone under traffic, access in the first cycle after
 ``test_apb_reset_mid_traffic``                                           APB reset alone under traffic, access in the first cycle after
+``test_enable_cleared_under_traffic``                                    CTRL.ENABLE cleared under traffic: ready outputs low, drain, idle, access in the first cycle after it is set
 ``test_single_device_failures``                                          stuck-at and random failure of each of the ten devices, corrected
 ``test_two_device_failure``                                              two failing devices give SLVERR
 ``test_poisoned_fill``                                                   uncorrectable fill poisons the line, a full rewrite clears it

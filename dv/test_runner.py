@@ -28,6 +28,7 @@ TESTS = {
         "test_two_merged_partials",
         "test_core_reset_mid_traffic",
         "test_apb_reset_mid_traffic",
+        "test_enable_cleared_under_traffic",
         "test_single_device_failures",
         "test_two_device_failure",
         "test_poisoned_fill",
@@ -158,6 +159,8 @@ KNOWN_ISSUES = {
         "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",
     "test_min_write_batch":
         "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
+    "test_enable_cleared_under_traffic":
+        "with CTRL.ENABLE cleared under traffic, accepted requests do not all complete and a write-queue assertion fires",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
 }

@@ -247,6 +247,7 @@ class TopEnv:
         self.queue_driven = {False: None, True: None}  # request shown by the queue driver, by channel
         self.w_beats = deque()  # W beats after the first of error writes whose AW was taken
         self.w_driven = False  # the queue driver shows a W beat
+        self.ready_trace = None  # (cycle, ARREADY, AWREADY, WREADY, rd_part_ready, wr_part_ready) when a list
 
     # START AND RESET
 
@@ -734,6 +735,10 @@ class TopEnv:
         awready = value_of(h.s_axi_awready)
         wvalid = value_of(h.s_axi_wvalid)
         wready = value_of(h.s_axi_wready)
+        if self.ready_trace is not None:
+            self.ready_trace.append(
+                (cycle, arready, awready, wready, value_of(h.rd_part_ready), value_of(h.wr_part_ready))
+            )
 
         if not self.axi_may_accept:
             if arready or awready or wready:

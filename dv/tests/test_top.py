@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from qdc_tb import ecc_ref
-from qdc_tb.device_model import CMD_RD, CMD_WR, Timing
+from qdc_tb.device_model import CMD_PRE, CMD_RD, CMD_REFAB, CMD_REFSB, CMD_WR, Timing
 from qdc_tb.env import (
     BURST_WRAP,
     INT_PHY_FATAL,
@@ -319,6 +319,95 @@ async def test_apb_reset_mid_traffic(dut):
 
 
 # ECC
+
+
+ENABLE_QUIET_CYCLES = 3000  # more than two tREFI at the reset timing
+MAINTENANCE_LANE = 3
+
+
+def all_ready_low(entry):
+    return not any(entry[1:])
+
+
+def first_outstanding(tlm):
+    reads = [read for queue in tlm.reads.values() for read in queue]
+    return list(tlm.writes)[:2] + reads[:2]
+
+
+@cocotb.test()
+async def test_enable_cleared_under_traffic(dut):
+    env = await start(dut)
+    rng = random.Random(SEED + 55)
+    config = env.config
+    lines = [rng.randrange(config.capacity) for _ in range(48)]
+    env.ready_trace = []
+    traffic = cocotb.start_soon(random_traffic(env, rng, 1000, lines, keep=16))
+    await env.cycles(300)
+
+    # Clear ENABLE while requests are queued, presented and in flight
+    written = env.cycle
+    result = await env.apb_access(REG_CTRL, True, config.ctrl & ~1)
+    answered = env.cycle
+    assert result[0] == 0, "CTRL write clearing ENABLE got PSLVERR"
+    env.axi_may_accept = False
+    dropped = next((entry[0] for entry in env.ready_trace if entry[0] >= written and all_ready_low(entry)), None)
+    assert dropped is not None and dropped <= answered, (
+        f"ready outputs still high when PREADY of the CTRL write was seen in cycle {answered}")
+    in_flight = env.tlm.outstanding()
+    cocotb.log.info("ENABLE cleared: write from cycle %d, ready outputs low from %d, PREADY by %d, %d requests "
+                    "outstanding", written, dropped, answered, in_flight)
+    assert in_flight, "nothing was in flight when ENABLE was cleared"
+
+    # Everything accepted completes and every written line reaches the DRAM
+    limit = env.cycle + 5000
+    while env.tlm.outstanding():
+        await env.cycles(1)
+        assert env.cycle < limit, (f"{env.tlm.outstanding()} accepted requests not complete with ENABLE clear: "
+                                   f"{first_outstanding(env.tlm)}")
+    written_lines = sorted({request.addr >> 6 for request in env.accepted if request.write and request.strb})
+
+    def stored(line):
+        return env.device.stored_burst(config.decode(line)) == ecc_ref.encode_line(env.tlm.newest(line))
+
+    while not all(stored(line) for line in written_lines):
+        await env.cycles(20)
+        assert env.cycle < limit, "accepted writes not in the DRAM with ENABLE clear"
+    settled = env.cycle
+
+    # Then only refresh, RFM and their precharges, or idle-timeout precharges
+    await env.cycles(ENABLE_QUIET_CYCLES)
+    late = [command for command in env.device.trace if command.cycle >= settled]
+    wrong = [command for command in late if command.lane != MAINTENANCE_LANE and command.code != CMD_PRE]
+    assert not wrong, f"commands with ENABLE clear after the queues drained: {wrong[:4]}"
+    refreshes = [command for command in late if command.code in (CMD_REFAB, CMD_REFSB)]
+    assert refreshes, f"no refresh in {ENABLE_QUIET_CYCLES} cycles with ENABLE clear"
+    assert all(all_ready_low(entry) for entry in env.ready_trace if entry[0] >= dropped), \
+        "a ready output rose with ENABLE clear"
+
+    # An AR and an AW wait on the channels when ENABLE is set again
+    if not env.presented_ar:
+        env.read(line_addr(lines[0]), rid=7, raw=True)
+    if not env.presented_aw:
+        env.write(line_addr(lines[1]), random_line(rng), wid=7, raw=True)
+    await env.cycles(4)
+    assert env.presented_ar and env.presented_aw
+    first_read, first_write = env.presented_ar[0], env.presented_aw[0]
+    env.axi_may_accept = True
+    enabled = env.cycle
+    result = await env.apb_access(REG_CTRL, True, config.ctrl)
+    assert result[0] == 0, "CTRL write setting ENABLE got PSLVERR"
+    await env.wait([first_read, first_write], limit=2000)
+    rose = next(entry for entry in env.ready_trace if entry[0] >= enabled and not all_ready_low(entry))
+    cocotb.log.info("ENABLE set: ready outputs high from cycle %d, AR taken in %d, AW in %d", rose[0],
+                    first_read.accept_cycle, first_write.accept_cycle)
+    assert rose[1] and rose[2] and rose[3], f"ready outputs in the first enabled cycle {rose}"
+    assert first_read.accept_cycle == rose[0] and first_write.accept_cycle == rose[0], \
+        "the waiting AR or AW was not taken in the first cycle with ENABLE set"
+    assert await env.reg_read(REG_STATUS) & STATUS_INIT_DONE, "INIT_DONE fell after ENABLE was cleared"
+
+    await traffic
+    await env.drain()
+    await read_back(env, sorted(set(lines)))
 
 
 @cocotb.test()
