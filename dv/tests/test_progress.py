@@ -13,6 +13,8 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 TRAFFIC_CYCLES = 3000
 DRAIN_LIMIT = 4000  # cycles from the end of traffic until every request has completed
 SHORT_WINDOW = AcctCfg(window_len=1000)
+DROP_WINDOW = AcctCfg(window_len=600)
+READER_BOUND = 300  # cycles, half a window, so a write mode held from an early cap to the window end shows
 
 
 # STREAMS
@@ -201,3 +203,29 @@ async def test_progress_read_waits_on_capped_writer(dut):
     await drain_within(env, DRAIN_LIMIT + 2 * SHORT_WINDOW.window_len)
     await read_back(env, 0, written_lines([writer]))
     log_completion(env, "reads waiting on a capped writer")
+
+
+@cocotb.test()
+async def test_progress_dropped_write_pick_then_capped(dut):
+    # WR picks of partition 1 are dropped by phy_ready low around the cycles in which it reaches its ceiling. A
+    # locked write entry left behind must not hold write mode, so partition 2's reads keep flowing to the window end.
+    rng = random.Random(SEED + 1500)
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[1] = PartCfg(weight=1, ceil_pct=5, reserve=6)
+    parts[2] = PartCfg(weight=1, reserve=8)
+    env = await bring_up(dut, parts, DROP_WINDOW)
+
+    lines = shared_lines(env, rng, 1, 6)
+    env.stream_map[1] = mixed_stream(env, rng, 1, lines=lines, read_share=0.3, partial_share=0.5)
+    env.stream_map[2] = mixed_stream(env, rng, 2, writes=False, rate=0.1)
+    start = env.cycle + 50
+    env.phy_ready_low.update(cycle for cycle in range(start, start + TRAFFIC_CYCLES) if rng.random() < 0.2)
+    await run_until(env, start + TRAFFIC_CYCLES)
+
+    await drain_within(env, DRAIN_LIMIT + 2 * DROP_WINDOW.window_len)
+    await read_back(env, 1, lines)
+    log_completion(env, "dropped WR picks of a capped partition")
+    reader = [request.r_cycle - request.accept_cycle for request in env.accepted
+              if request.part == 2 and not request.write]
+    cocotb.log.info("partition 2: %d reads, longest %d cycles", len(reader), max(reader))
+    assert max(reader) <= READER_BOUND, f"a read of partition 2 waited {max(reader)} cycles beside a capped writer"
