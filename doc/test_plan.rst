@@ -95,6 +95,7 @@ test_progress: ``test_progress_writes_at_lowest_virtual_time``           writes 
 test_progress: ``test_progress_read_waits_on_far_ahead_writer``          reads waiting on fills and unsent writes of a partition far ahead in virtual time
 test_progress: ``test_progress_weights_15_and_1_mixed``                  weights 15 and 1, mixed reads, full and partial writes on shared lines
 test_progress: ``test_progress_read_waits_on_capped_writer``             reads waiting on writes of a partition held at a 10% ceiling
+test_progress: ``test_progress_dropped_write_pick_then_capped``         TR-2, WR picks dropped by phy_ready low as the writer reaches its ceiling, another partition's reads keep flowing
 ======================================================================== ===============================================================
 
 Unit testbenches

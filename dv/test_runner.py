@@ -130,6 +130,7 @@ TESTS = {
         "test_progress_read_waits_on_far_ahead_writer",
         "test_progress_weights_15_and_1_mixed",
         "test_progress_read_waits_on_capped_writer",
+        "test_progress_dropped_write_pick_then_capped",
     ],
     "test_scrub": [
         "test_scrub_corrects_single_device",
