@@ -85,6 +85,7 @@ test_ecc: ``test_ecc_interrupt_enables``                                 each IN
 test_ecc: ``test_ecc_clear_meets_event``                                 an uncorrectable read swept across the cycle of an INT_STATUS.UE clear
 test_ecc: ``test_ecc_threshold_and_log_clear``                           CE_THRESHOLD once per crossing, at or below the count, 0, each ECC_LOG_CLEAR part
 test_ecc: ``test_ecc_core_reset_clears_log``                             an APB reset keeps the log, a core reset clears it with INT_STATUS
+test_ecc: ``test_ecc_ce_count_saturates``                                65,735 corrected reads: ECC_CE_COUNT stops at 65,535, CE_THRESHOLD fires once
 test_scrub_smoke: ``test_scrub_corrects_stored_error``                   a stored single-device error scrubbed, CE log SOURCE 2, no partition charged
 test_scrub_smoke: ``test_scrub_keeps_host_writes``                       partial host writes before and after the write-back takes entry 63
 test_scrub_smoke: ``test_scrub_wraps_at_*``                              the walk wraps at 2^22 and at 2^29 lines and counts the pass

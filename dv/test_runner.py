@@ -105,6 +105,7 @@ TESTS = {
         "test_ecc_clear_meets_event",
         "test_ecc_threshold_and_log_clear",
         "test_ecc_core_reset_clears_log",
+        "test_ecc_ce_count_saturates",
     ],
     "test_scrub_smoke": [
         "test_scrub_corrects_stored_error",

@@ -24,7 +24,7 @@ from cocotbext.axi.axi_channels import (
     AxiWTransaction,
 )
 
-from .device_model import Command, DeviceModel, Timing
+from .device_model import CMD_RD, Command, DeviceModel, Timing
 from .tlm import RESP_DECERR, RESP_OKAY, RESP_SLVERR, STRB_ALL, ModelMismatch, Tlm
 
 CLK_PERIOD_PS = 3080
@@ -859,3 +859,61 @@ class PartitionStream:
 async def settle():
     await Timer(1, unit="ps")
 
+
+async def lean_bring_up(dut, config, extra_writes=()):
+    """Bring-up with APB driven directly and no per-cycle models, for long runs at simulator speed.
+
+    The caller drives the AXI ports and answers RDs itself. Returns a TopEnv whose only live parts are its
+    configuration and its direct APB access.
+    """
+    env = TopEnv(dut, config)
+    dut.rst_ni.value = 0
+    dut.prst_ni.value = 0
+    cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps").start(start_high=False))
+    cocotb.start_soon(Clock(dut.pclk, PCLK_PERIOD_PS, unit="ps").start(start_high=False))
+    dut.phy_ready.value = 1
+    dut.phy_rddata_valid.value = 0
+    dut.phy_rddata.value = 0
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+        getattr(dut, f"s_apb_{name}").value = 0
+    for name in ("awvalid", "wvalid", "arvalid"):
+        getattr(dut, f"s_axi_{name}").value = 0
+    dut.s_axi_bready.value = 1
+    dut.s_axi_rready.value = 1
+    await env.reset_both()
+
+    for addr, data in list(config.register_writes()) + list(extra_writes):
+        error, _ = await env.apb_access(addr, True, data)
+        assert not error, f"register write {addr:#x} got PSLVERR"
+    await env.apb_access(REG_CTRL, True, config.ctrl)
+    for _ in range(400):
+        _, status = await env.apb_access(REG_STATUS, False)
+        if status & STATUS_INIT_DONE:
+            return env
+    raise AssertionError("STATUS.INIT_DONE not set after CTRL.ENABLE")
+
+
+class ReadResponder:
+    """Answers every RD on lane 0 with one fixed burst at its due cycle, for runs without the device model."""
+
+    def __init__(self, dut, timing, burst):
+        self.dut = dut
+        self.timing = timing
+        self.due = deque()
+        self.bursts = 0
+        dut.phy_rddata.value = burst
+
+    def step(self, cycle):
+        """Call once after each rising edge. cycle is the number of the cycle that starts."""
+        dut = self.dut
+        if value_of(dut.phy_cmd_valid) & 1 and value_of(dut.phy_cmd_code) & 0xF == CMD_RD:
+            slot = value_of(dut.phy_cmd_slot) & 7
+            self.due.append(cycle - 1 + (slot + self.timing.cl) // 8 + self.timing.phy_rd_lat)
+        if self.due and self.due[0] < cycle:
+            raise AssertionError(f"read burst due in cycle {self.due[0]} missed")
+        if self.due and self.due[0] == cycle:
+            self.due.popleft()
+            dut.phy_rddata_valid.value = 1
+            self.bursts += 1
+        else:
+            dut.phy_rddata_valid.value = 0

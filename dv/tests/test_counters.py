@@ -2,9 +2,10 @@ import os
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
-from qdc_tb.env import Config, PartitionStream
+from qdc_tb.env import CLK_PERIOD_PS, Config, PartitionStream, ReadResponder, lean_bring_up
 from qdc_tb.obs_model import (
     ACTS,
     CAPPED,
@@ -29,7 +30,7 @@ from qdc_tb.obs_model import (
     start_env,
 )
 from qdc_tb.part_model import REG_ACCT_COST, REG_PART_COMMIT, AcctCfg, PartCfg
-from qdc_tb.tlm import RESP_DECERR, RESP_SLVERR, STRB_ALL
+from qdc_tb.tlm import RESP_DECERR, RESP_OKAY, RESP_SLVERR, STRB_ALL
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
 
@@ -344,20 +345,71 @@ async def test_max_read_latency(dut):
 @cocotb.test()
 async def test_max_read_latency_saturates(dut):
     """A read and an error read held past 65,535 cycles by RREADY saturate the maximum."""
-    env = await start_env(dut, seed=SEED)
+    config = Config()
+    env = await lean_bring_up(dut, config)
     rng = random.Random(SEED + 1250)
-    env.set_backpressure(r_ready_percent=0)
-    held = env.read(line_addr(rng.randrange(env.config.capacity)), rid=0x44, part=7)
-    held_error = env.read(1 << 39, rid=0x45, part=8, resp={RESP_DECERR})
-    await ClockCycles(dut.clk, MAX_RD_LAT_LIMIT + 200)
-    await env.cycles(1)
-    assert not held.done.is_set(), "R handshake with RREADY low"
-    env.set_backpressure()
-    await env.wait([held, held_error])
-    assert held.r_cycle - held.accept_cycle > MAX_RD_LAT_LIMIT
-    for part in (7, 8):
-        value = await apb_read(env, perf_low(part, MAX_RD_LAT))
-        assert value == MAX_RD_LAT_LIMIT, f"MAX_RD_LAT of partition {part} is {value}, expected {MAX_RD_LAT_LIMIT}"
+    dut.s_axi_rready.value = 0
+
+    # The line was never written, so the device returns zeros, whose check symbols are zero too
+    responder = ReadResponder(dut, config.timing, 0)
+
+    def now():
+        return get_sim_time("ps") // CLK_PERIOD_PS
+
+    async def edge():
+        await RisingEdge(dut.clk)
+        responder.step(now())
+
+    reads = {0x44: {"part": 7, "addr": line_addr(rng.randrange(config.capacity)), "resp": RESP_OKAY},
+             0x45: {"part": 8, "addr": 1 << 39, "resp": RESP_DECERR}}
+    for rid, read in reads.items():
+        dut.s_axi_arid.value = rid
+        dut.s_axi_araddr.value = read["addr"]
+        dut.s_axi_arlen.value = 0
+        dut.s_axi_arsize.value = 6
+        dut.s_axi_arburst.value = 1
+        dut.s_axi_aruser.value = read["part"]
+        dut.s_axi_arvalid.value = 1
+        for _ in range(200):
+            await edge()
+            if int(dut.s_axi_arready.value):
+                read["accept"] = now() - 1
+                break
+        else:
+            raise AssertionError(f"AR of ID {rid:#x} not accepted")
+        dut.s_axi_arvalid.value = 0
+    for _ in range(400):
+        await edge()
+        if responder.bursts and not responder.due:
+            break
+    else:
+        raise AssertionError("no RD for the held read")
+    await edge()
+
+    # Nothing happens at the ports while RREADY is low, so the hold runs without the testbench waking each cycle
+    await Timer((MAX_RD_LAT_LIMIT + 200) * CLK_PERIOD_PS, unit="ps")
+    await edge()
+    assert int(dut.s_axi_rvalid.value), "no R beat waiting with RREADY low"
+    dut.s_axi_rready.value = 1
+    beats = {}
+    for _ in range(100):
+        await edge()
+        if int(dut.s_axi_rvalid.value):
+            beats[int(dut.s_axi_rid.value)] = (now() - 1, int(dut.s_axi_rresp.value), int(dut.s_axi_rdata.value))
+        if len(beats) == len(reads):
+            break
+    assert beats.keys() == reads.keys(), f"R beats of IDs {sorted(beats)}"
+    for rid, read in reads.items():
+        cycle, resp, data = beats[rid]
+        assert resp == read["resp"], f"ID {rid:#x} answered {resp}"
+        assert cycle - read["accept"] > MAX_RD_LAT_LIMIT, f"ID {rid:#x} returned after {cycle - read['accept']} cycles"
+    assert beats[0x44][2] == 0, "the held read did not return the stored zeros"
+
+    for _ in range(8):
+        await edge()
+    for read in reads.values():
+        value = await apb_read(env, perf_low(read["part"], MAX_RD_LAT))
+        assert value == MAX_RD_LAT_LIMIT, f"MAX_RD_LAT of partition {read['part']} is {value}"
 
 
 # READ RULE AND REGISTER MAP

@@ -2,16 +2,21 @@ import os
 import random
 
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from qdc_tb import ecc_ref
 from qdc_tb.ecc_checks import (
     CE_PARTS,
+    COUNT_MAX,
     CLEAR_ALL,
     CLEAR_CE_COUNT,
     CLEAR_CE_LOG,
     CLEAR_UE_COUNT,
     CLEAR_UE_LOG,
+    REG_ECC_CE_COUNT,
+    REG_ECC_CE_INFO,
     REG_ECC_CE_THRESHOLD,
+    REG_ECC_UE_COUNT,
     REG_SCRUB_CTRL,
     REG_SCRUB_INTERVAL,
     REG_SCRUB_PASSES,
@@ -33,7 +38,9 @@ from qdc_tb.env import (
     REG_STATUS,
     STATUS_PHY_FATAL,
     Config,
+    ReadResponder,
     TopEnv,
+    lean_bring_up,
     value_of,
 )
 from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm, merge
@@ -780,3 +787,87 @@ async def test_ecc_core_reset_clears_log(dut):
     await checks.check(what="first reads after the core reset")
     await checks.check_irq("first reads after the core reset")
     await env.drain()
+
+
+# SATURATION
+
+
+@cocotb.test()
+async def test_ecc_ce_count_saturates(dut):
+    """Corrected host reads at the data-bus rate carry ECC_CE_COUNT to 65,535, where it stays."""
+    config = Config()
+    env = await lean_bring_up(dut, config, [(REG_ECC_CE_THRESHOLD, COUNT_MAX), (REG_INT_ENABLE, 0xF)])
+    rng = random.Random(SEED + 2000)
+
+    # Every RD gets the same burst, a line with one device damaged
+    data = rng.randbytes(64)
+    slices = ecc_ref.device_slices(ecc_ref.encode_line(data))
+    damaged = 6
+    slices[damaged] ^= 0x0F0F_0000_00F0_0003
+    burst = ecc_ref.burst_from_slices(slices)
+    decoded = ecc_ref.decode_burst(burst)
+    assert decoded.ce and decoded.device == damaged and decoded.data == data
+    responder = ReadResponder(dut, config.timing, burst)
+
+    # Row hits over the eight bank groups of one bank, so reads go out once a cycle
+    def address(number):
+        return config.encode(0, number % 8, 0, 0x40, (number // 8) % 128) << 6
+
+    dut.s_axi_arid.value = 0
+    dut.s_axi_arlen.value = 0
+    dut.s_axi_arsize.value = 6
+    dut.s_axi_arburst.value = 1
+    dut.s_axi_aruser.value = 0
+    state = {"cycle": 0, "returned": 0, "accepted": 0, "irq_at": None}
+
+    async def run(reads, limit):
+        """Sends reads back to back and answers every RD until that many R beats have come back."""
+        first = state["returned"]
+        sent = 0
+        dut.s_axi_araddr.value = address(state["accepted"])
+        dut.s_axi_arvalid.value = 1
+        while state["returned"] - first < reads:
+            await RisingEdge(dut.clk)
+            state["cycle"] += 1
+            cycle = state["cycle"]
+            responder.step(cycle)
+
+            if int(dut.s_axi_rvalid.value):
+                state["returned"] += 1
+                if state["returned"] % 4096 == 1:
+                    assert int(dut.s_axi_rresp.value) == RESP_OKAY, f"R beat {state['returned']} not OKAY"
+                    assert int(dut.s_axi_rdata.value).to_bytes(64, "little") == data, "R beat not corrected"
+            if state["irq_at"] is None and int(dut.irq.value):
+                state["irq_at"] = responder.bursts
+            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+                state["accepted"] += 1
+                sent += 1
+                if sent < reads:
+                    dut.s_axi_araddr.value = address(state["accepted"])
+                else:
+                    dut.s_axi_arvalid.value = 0
+            assert cycle < limit, f"{state['returned'] - first} of {reads} reads returned by cycle {cycle}"
+        for _ in range(8):
+            await RisingEdge(dut.clk)
+        state["cycle"] += 8
+
+    # A few hundred past saturation, so that a count that wrapped would show
+    await run(COUNT_MAX + 200, 4 * COUNT_MAX)
+    cocotb.log.info("%d corrected reads in %d cycles, irq high after %s bursts", state["returned"], state["cycle"],
+                    state["irq_at"])
+    assert responder.bursts == state["returned"]
+    assert (await env.apb_access(REG_ECC_CE_COUNT, False))[1] == COUNT_MAX, "ECC_CE_COUNT not saturated"
+    assert (await env.apb_access(REG_ECC_UE_COUNT, False))[1] == 0
+    info = (await env.apb_access(REG_ECC_CE_INFO, False))[1]
+    assert info & 1 and (info >> 1) & 3 == SOURCE_HOST and (info >> 4) & 0xF == damaged, f"ECC_CE_INFO {info:#x}"
+    status = (await env.apb_access(REG_INT_STATUS, False))[1]
+    assert status == INT_CE_THRESHOLD, f"INT_STATUS {status:#x} after the count reached the threshold"
+
+    # The decoder and the log take a few cycles, so irq may rise a little after the burst that reached the threshold
+    assert COUNT_MAX <= state["irq_at"] <= COUNT_MAX + 16, f"irq rose after {state['irq_at']} corrected bursts"
+
+    # A saturated count never fires again
+    await env.apb_access(REG_INT_STATUS, True, INT_CE_THRESHOLD)
+    await run(100, state["cycle"] + 2000)
+    assert (await env.apb_access(REG_ECC_CE_COUNT, False))[1] == COUNT_MAX
+    assert (await env.apb_access(REG_INT_STATUS, False))[1] == 0, "CE_THRESHOLD fired again at a saturated count"
