@@ -2,7 +2,9 @@
 module qdc_return_buffer
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
-(
+#(
+    parameter int unsigned ENTRIES = RQ_HOST
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          phy_fatal_i,
@@ -32,7 +34,6 @@ module qdc_return_buffer
     output qdc_rd_lat_t                   rb_perf_rd_lat_o
 );
 
-  localparam int unsigned ENTRIES = RQ_HOST;
   localparam int unsigned AGE_BITS = ENTRIES * (ENTRIES - 1) / 2;
   localparam int unsigned SKID_DEPTH = 4;  // covers the arbiter-to-R latency at one beat per cycle
   localparam int unsigned SKID_COUNT_W = $clog2(SKID_DEPTH + 1);
