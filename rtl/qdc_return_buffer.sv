@@ -3,7 +3,9 @@ module qdc_return_buffer
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
 #(
-    parameter int unsigned ENTRIES = RQ_HOST
+    parameter int unsigned ENTRIES = RQ_HOST,
+    parameter int unsigned ID_W = AXI_ID_W,
+    parameter int unsigned LEN_W = 8
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -11,10 +13,10 @@ module qdc_return_buffer
     input  logic                          fe_rb_ar_handshake_i,
     input  logic                          fe_rb_alloc_valid_i,
     input  logic         [  RQ_IDX_W-1:0] fe_rb_alloc_idx_i,
-    input  logic         [  AXI_ID_W-1:0] fe_rb_alloc_id_i,
+    input  logic         [      ID_W-1:0] fe_rb_alloc_id_i,
     input  logic         [    PART_W-1:0] fe_rb_alloc_part_i,
     input  logic         [           1:0] fe_rb_alloc_resp_i,
-    input  logic         [           7:0] fe_rb_alloc_len_i,
+    input  logic         [     LEN_W-1:0] fe_rb_alloc_len_i,
     // The decoder's CE, device and syndrome fields are for the error log, not for R.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_dec_out_t                  dec_out_i,
@@ -22,7 +24,7 @@ module qdc_return_buffer
     input  qdc_fwd_t                      wq_rb_fwd_i,
     output logic                          rb_wq_fwd_ready_o,
     input  qdc_rd_cpl_t                   rq_rb_cpl_i,
-    output logic         [  AXI_ID_W-1:0] s_axi_rid,
+    output logic         [      ID_W-1:0] s_axi_rid,
     output logic         [AXI_DATA_W-1:0] s_axi_rdata,
     output logic         [           1:0] s_axi_rresp,
     output logic                          s_axi_rlast,
@@ -51,9 +53,9 @@ module qdc_return_buffer
   logic [ ENTRIES-1:0]               wait_q;  // predecessor not yet taken
   logic [ ENTRIES-1:0]               no_data_q;
   logic [ ENTRIES-1:0][RQ_IDX_W-1:0] pred_q;
-  logic [ ENTRIES-1:0][AXI_ID_W-1:0] id_q;
+  logic [ ENTRIES-1:0][    ID_W-1:0] id_q;
   logic [ ENTRIES-1:0][         1:0] resp_q;
-  logic [ ENTRIES-1:0][         7:0] len_q;
+  logic [ ENTRIES-1:0][   LEN_W-1:0] len_q;
   logic [ ENTRIES-1:0][  PART_W-1:0] part_q;
   logic [AGE_BITS-1:0]               older_q;
 
@@ -262,14 +264,14 @@ module qdc_return_buffer
   // READ STAGE
   logic                read_valid_q;
   logic [RQ_IDX_W-1:0] read_idx_q;
-  logic [AXI_ID_W-1:0] read_id_q;
+  logic [    ID_W-1:0] read_id_q;
   logic [         1:0] read_resp_q;
-  logic [         7:0] read_len_q;
+  logic [   LEN_W-1:0] read_len_q;
   logic [  PART_W-1:0] read_part_q;
   logic                read_no_data_q;
-  logic [AXI_ID_W-1:0] take_id;
+  logic [    ID_W-1:0] take_id;
   logic [         1:0] take_resp;
-  logic [         7:0] take_len;
+  logic [   LEN_W-1:0] take_len;
   logic [  PART_W-1:0] take_part;
   logic                take_no_data;
 
@@ -313,13 +315,13 @@ module qdc_return_buffer
   // Entry 0 drives R. Error reads stay at the head for their whole beat count.
   logic [SKID_DEPTH-1:0]                 skid_valid_q;
   logic [SKID_DEPTH-1:0][  RQ_IDX_W-1:0] skid_idx_q;
-  logic [SKID_DEPTH-1:0][  AXI_ID_W-1:0] skid_id_q;
+  logic [SKID_DEPTH-1:0][      ID_W-1:0] skid_id_q;
   logic [SKID_DEPTH-1:0][           1:0] skid_resp_q;
-  logic [SKID_DEPTH-1:0][           7:0] skid_len_q;
+  logic [SKID_DEPTH-1:0][     LEN_W-1:0] skid_len_q;
   logic [SKID_DEPTH-1:0][    PART_W-1:0] skid_part_q;
   logic [SKID_DEPTH-1:0]                 skid_last_q;
   logic [SKID_DEPTH-1:0][AXI_DATA_W-1:0] skid_data_q;
-  logic [           7:0]                 head_beat_q;
+  logic [     LEN_W-1:0]                 head_beat_q;
   logic                                  skid_beat;
   logic [SKID_DEPTH-1:0]                 kept_valid;
   logic [SKID_DEPTH-1:0]                 skid_load;
@@ -359,7 +361,7 @@ module qdc_return_buffer
       if (skid_pop) begin
         head_beat_q <= '0;
       end else if (skid_beat) begin
-        head_beat_q <= head_beat_q + 8'd1;
+        head_beat_q <= head_beat_q + LEN_W'(1);
       end
     end
   end
@@ -385,7 +387,7 @@ module qdc_return_buffer
           skid_data_q[slot] <= push_data;
         end
       end else if (slot == 0 && skid_beat) begin
-        skid_last_q[slot] <= head_beat_q + 8'd1 == skid_len_q[slot];
+        skid_last_q[slot] <= head_beat_q + LEN_W'(1) == skid_len_q[slot];
       end
     end
   end
