@@ -2,7 +2,7 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top coverage mutants model synth clean
+.PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth clean
 
 ci: lint elab test mutants
 
@@ -55,6 +55,11 @@ coverage:
 MUTANT_JOBS ?= 4
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# SymbiYosys proofs in formal/, one sby task and one line per property.
+FORMAL_JOBS ?= 3
+formal:
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 model:
 	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples

@@ -1,0 +1,152 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+FORMAL = Path(__file__).resolve().parent
+REPO = FORMAL.parent
+BUILD = REPO / "build" / "formal"
+
+# Size of the unit in each proof, by .sby file.
+SIZES = {
+    "qdc_return_buffer": "4 entries, 2 IDs, 2-bit beat count",
+    "qdc_return_buffer_order": "3 entries, 2 IDs, 2-bit beat count",
+    "qdc_regs": "full size, any clock ratio",
+    "qdc_part_credit": "4 entries, 2 partitions, 3-bit reserves",
+}
+
+# Properties that fail on a real design fault, each with its reason. They run and print
+# their result, and a failure here does not fail the target.
+KNOWN_ISSUES = {
+    "apb_okay_after_access": "a link rebuilt on a stale ready after a core reset lets an abandoned "
+    "request's acknowledge answer the next transfer, which then gets OKAY without its access",
+}
+
+
+def tasks_of(sby):
+    """Task names and, per task, the mode and depth set in the .sby file."""
+    text = sby.read_text()
+    section = None
+    tasks = []
+    mode = {}
+    depth = {}
+    for raw in text.splitlines():
+        line = raw.strip()
+        if line.startswith("[") and line.endswith("]"):
+            section = line[1:-1]
+            continue
+        if not line or line.startswith("#"):
+            continue
+        if section == "tasks":
+            tasks.append(line.split()[0])
+        elif section == "options":
+            match = re.match(r"(?:(\S+):\s*)?(mode|depth)\s+(\S+)$", line)
+            if not match:
+                continue
+            scope, key, value = match.groups()
+            table = mode if key == "mode" else depth
+            table[scope] = value
+    if not tasks:
+        raise SystemExit(f"{sby.name}: no [tasks] section")
+    result = []
+    for task in tasks:
+        task_mode = mode.get(task, mode.get(None))
+        task_depth = depth.get(task, depth.get(None, "20"))
+        if task_mode not in ("prove", "bmc"):
+            raise SystemExit(f"{sby.name}: task {task} has mode {task_mode}")
+        result.append((task, task_mode, int(task_depth)))
+    return result
+
+
+def run_one(sby, task, mode, depth, timeout):
+    workdir = BUILD / f"{sby.stem}_{task}"
+    if workdir.exists():
+        shutil.rmtree(workdir)
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(
+            ["sby", "-f", "-d", str(workdir), str(sby), task],
+            cwd=FORMAL,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            timeout=timeout,
+        )
+        output = proc.stdout
+        timed_out = False
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        timed_out = True
+    except FileNotFoundError:
+        return task, "error", "sby is not on PATH", 0.0
+    elapsed = time.monotonic() - start
+    (BUILD / f"{sby.stem}_{task}.log").write_text(output)
+
+    if timed_out:
+        return task, "error", f"time-out after {timeout} s", elapsed
+    status = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    if not status:
+        return task, "error", "no result in the sby log", elapsed
+    if status[-1] == "PASS":
+        if mode == "prove":
+            return task, "pass", "proved", elapsed
+        return task, "pass", f"bounded, depth {depth}", elapsed
+    if status[-1] == "FAIL":
+        where = re.findall(r"failed assertion .* step (\d+)", output)
+        step = f" at step {where[-1]}" if where else ""
+        return task, "fail", f"fails{step}", elapsed
+    return task, "error", f"{status[-1].lower()}", elapsed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("FORMAL_JOBS", "3")))
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("FORMAL_TIMEOUT", "600")))
+    parser.add_argument("only", nargs="*", help="property names to run, all by default")
+    args = parser.parse_args()
+
+    BUILD.mkdir(parents=True, exist_ok=True)
+    jobs = []
+    for sby in sorted(FORMAL.glob("*.sby")):
+        if sby.stem not in SIZES:
+            raise SystemExit(f"{sby.name}: no size listed")
+        for task, mode, depth in tasks_of(sby):
+            if not args.only or task in args.only:
+                jobs.append((sby, task, mode, depth))
+    if not jobs:
+        raise SystemExit("no property selected")
+
+    start = time.monotonic()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [(sby, pool.submit(run_one, sby, task, mode, depth, args.timeout))
+                   for sby, task, mode, depth in jobs]
+        results = [(sby, future.result()) for sby, future in futures]
+
+    failed = 0
+    for sby, (task, outcome, text, elapsed) in results:
+        unit = sby.stem.removesuffix("_order")
+        note = ""
+        if task in KNOWN_ISSUES:
+            if outcome == "fail":
+                note = f" (known issue: {KNOWN_ISSUES[task]})"
+            elif outcome == "pass":
+                note = " (listed as a known issue)"
+            else:
+                failed += 1
+        elif outcome != "pass":
+            failed += 1
+        print(f"{unit:20} {task:28} {SIZES[sby.stem]:38} {text:20} {elapsed:7.1f} s{note}")
+    print(f"{len(results)} properties, {failed} failed, {time.monotonic() - start:.0f} s in all")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
