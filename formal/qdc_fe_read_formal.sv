@@ -98,9 +98,31 @@ module qdc_fe_read_formal
     end
   end
 
+  // FREE LIST INVARIANTS
+  // Induction steps start from any state, so the proof of a free index carries these.
+  logic [ RQ_HOST-1:0] taken_now;
+  logic [RQ_IDX_W-1:0] candidate_idx;
+  logic                candidate_ok;
+
+  always_comb begin
+    candidate_idx = '0;
+    for (int unsigned index = 0; index < RQ_HOST; index++) begin
+      taken_now[index] = held_q[index]
+          || (fe_rb_alloc_valid && fe_rb_alloc_idx == RQ_IDX_W'(index));
+      if (u_dut.alloc_onehot[index]) begin
+        candidate_idx = candidate_idx | RQ_IDX_W'(index);
+      end
+    end
+    candidate_ok = (u_dut.alloc_onehot & ~u_dut.free_q) == '0
+        && (u_dut.alloc_onehot & (u_dut.alloc_onehot - RQ_HOST'(1))) == '0
+        && u_dut.alloc_idx == candidate_idx
+        && (u_dut.alloc_onehot != '0 || u_dut.part_open == '0);
+  end
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (reset_seen_q && rst_ni) begin
+      fe_read_free_list_invariant : assert (u_dut.free_q == ~taken_now && candidate_ok);
       fe_read_index_free : assert (!fe_rb_alloc_valid
                                    || (fe_rb_alloc_idx < RQ_IDX_W'(RQ_HOST)
                                        && !held_q[fe_rb_alloc_idx]));

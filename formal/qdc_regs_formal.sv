@@ -155,8 +155,10 @@ module qdc_regs_formal
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  // Cleared only at the start, because a core reset may fall between an access and its
+  // response.
+  always_ff @(posedge clk_i) begin
+    if (starting) begin
       accessed_q <= 1'b0;
     end else if (u_dut.access) begin
       accessed_q   <= 1'b1;

@@ -19,6 +19,8 @@ SIZES = {
     "qdc_return_buffer_order": "3 entries, 2 IDs, 2-bit beat count",
     "qdc_regs": "full size, any clock ratio",
     "qdc_part_credit": "4 entries, 2 partitions, 3-bit reserves",
+    "qdc_fe_read": "full size",
+    "qdc_fe_write": "full size",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print
