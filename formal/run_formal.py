@@ -21,6 +21,7 @@ SIZES = {
     "qdc_part_credit": "4 entries, 2 partitions, 3-bit reserves",
     "qdc_fe_read": "full size",
     "qdc_fe_write": "full size",
+    "qdc_sched_drain": "full size",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print

@@ -1,0 +1,19 @@
+[tasks]
+drain_wrs_within_batch
+
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS qdc_pkg.sv qdc_sched_drain.sv qdc_sched_drain_formal.sv --top qdc_sched_drain_formal
+prep -top qdc_sched_drain_formal
+drain_wrs_within_batch: chformal -assert -remove c:* c:drain_wrs_within_batch c:drain_count_invariant %u %d
+
+[files]
+../rtl/qdc_pkg.sv
+../rtl/qdc_sched_drain.sv
+qdc_sched_drain_formal.sv
