@@ -346,8 +346,10 @@ from the cycle it takes its entry to its R handshake, a write from the cycle it 
 been read for the WR or it has merged into an older entry of the same line. After a fatal PHY error a write also
 leaves when its entry is freed without a WR. The shared pool is the entry count less
 the sum over every partition of max(occ(p), RESERVE(p)). It is a signed count, and a commit that raises a reserve
-under full occupancy can drive it negative. Bit p of the ready vector is set when an entry is free and either
-occ(p) < RESERVE(p), or the pool is positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited
+under full occupancy can drive it negative. Requests taken in the cycle a commit takes effect and in the next one
+were granted on the old reserves, and they count as occupancy at the commit. Apart from such a commit, the pool never
+goes negative. Bit p of the ready vector is set when an entry is free and either occ(p) < RESERVE(p), or the pool is
+positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited
 partition therefore lives on its reserve alone.
 
 An error read (SLVERR or DECERR) counts in occ(p) like any other read, from the cycle it takes its entry to its R
