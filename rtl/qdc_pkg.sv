@@ -51,14 +51,25 @@ package qdc_pkg;
   localparam int unsigned NUM_CW = 8;  // RS(10,8) codewords per line
 
   // QUEUES
+  // QDC_REDUCED shrinks the queues and the return buffer for layout and
+  // gate-level runs, which cannot take the full design. The last index of each
+  // queue keeps its internal use at either size.
+`ifdef QDC_REDUCED
+  localparam int unsigned RQ_DEPTH = 16;
+  localparam int unsigned RQ_IDX_W = 4;
+  localparam int unsigned RQ_HOST = 12;  // indexes 0..11 for host reads
+  localparam int unsigned WQ_DEPTH = 16;
+  localparam int unsigned WQ_IDX_W = 4;
+`else
   localparam int unsigned RQ_DEPTH = 64;
   localparam int unsigned RQ_IDX_W = 6;
   localparam int unsigned RQ_HOST = 60;  // indexes 0..59 for host reads
-  localparam int unsigned RQ_INTERNAL = RQ_DEPTH - RQ_HOST;  // 60..63 for fills and scrub
   localparam int unsigned WQ_DEPTH = 64;
   localparam int unsigned WQ_IDX_W = 6;
-  localparam int unsigned WQ_HOST = 63;  // entry 63 held for scrub write-back
-  localparam int unsigned WQ_SCRUB_IDX = 63;
+`endif
+  localparam int unsigned RQ_INTERNAL = RQ_DEPTH - RQ_HOST;  // fills and scrub above the host reads
+  localparam int unsigned WQ_HOST = WQ_DEPTH - 1;  // last entry held for scrub write-back
+  localparam int unsigned WQ_SCRUB_IDX = WQ_DEPTH - 1;
   localparam int unsigned QCOUNT_W = 7;
   localparam int unsigned BFIFO_DEPTH = 16;
 
