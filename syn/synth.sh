@@ -10,6 +10,12 @@ fi
 root="$(cd "$(dirname "$0")/.." && pwd)"
 top="${1:-qdc_ddrc}"
 build="${QDC_SYNTH_DIR:-$root/build/synth}"
+run="$top"
+defines="-DQDC_ASAP7"
+if [[ "${QDC_REDUCED:-0}" == 1 ]]; then
+  run="${top}_reduced"
+  defines="$defines -DQDC_REDUCED"
+fi
 mkdir -p "$build"
 build="$(cd "$build" && pwd)"
 
@@ -27,11 +33,13 @@ flow_vars=(
   -f "$FLOW_HOME/Makefile"
   DESIGN_CONFIG="$root/syn/config.mk"
   DESIGN_NAME="$top"
+  DESIGN_NICKNAME="$run"
+  VERILOG_DEFINES="$defines"
   WORK_HOME="$build"
-  LOG_DIR="$build/logs/$top"
-  OBJECTS_DIR="$build/objects/$top"
-  REPORTS_DIR="$build/reports/$top"
-  RESULTS_DIR="$build/results/$top"
+  LOG_DIR="$build/logs/$run"
+  OBJECTS_DIR="$build/objects/$run"
+  REPORTS_DIR="$build/reports/$run"
+  RESULTS_DIR="$build/results/$run"
 )
 if [[ -n "${QDC_FILELIST:-}" ]]; then
   flow_vars+=(QDC_FILELIST="$QDC_FILELIST")
