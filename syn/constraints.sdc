@@ -98,4 +98,8 @@ if {[llength $ready_ports] > 0} {
 if {[llength $pclk_port] > 0} {
   set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
   set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $clk_period
+  # The same holding leaves no hold relation across the crossing. Without
+  # these, OpenSTA would check hold between unrelated edges of the two clocks.
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
 }
