@@ -2,7 +2,7 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top coverage mutants model synth clean
+.PHONY: ci lint elab test test-unit test-top coverage mutants model synth pnr pnr-summary gate gate-synth clean
 
 ci: lint elab test mutants
 
@@ -63,6 +63,39 @@ model:
 TOP ?= qdc_ddrc
 synth:
 	bash syn/synth.sh $(TOP)
+
+# LAYOUT
+# One layout run per unit at the reduced sizes, outside CI. The scheduler, timing checker, queues, accounting unit
+# and front end go first because they hold the deepest paths. PNR_UNITS picks other units.
+PNR_UNITS ?= qdc_scheduler qdc_read_queue qdc_write_queue qdc_axi_frontend \
+	qdc_bank_machine qdc_rank_timer qdc_bus_timer qdc_part_order \
+	qdc_refresh qdc_rh_tracker qdc_ecc_enc qdc_ecc_dec qdc_phy_if qdc_scrub qdc_ecc_log qdc_perf_counters qdc_regs
+PNR_SIZE ?= reduced
+PNR_RUNS = $(addsuffix _$(PNR_SIZE),$(PNR_UNITS))
+
+pnr:
+	mkdir -p build; status=0; \
+	for unit in $(PNR_UNITS); do \
+		bash syn/pnr.sh $$unit $(PNR_SIZE) > build/pnr_$${unit}_$(PNR_SIZE).log 2>&1 || status=1; \
+	done; \
+	$(PYTHON) syn/pnr_summary.py $(PNR_RUNS) || status=1; \
+	exit $$status
+
+pnr-summary:
+	$(PYTHON) syn/pnr_summary.py $(PNR_RUNS)
+
+# GATE LEVEL
+# The reduced-size top level is synthesized and its netlist simulated on Icarus, outside CI. Modules down to 100
+# gate equivalents keep their hierarchy here, which cuts the timing checker's mapping time about threefold.
+GATE_NETLIST = build/synth/results/qdc_ddrc_reduced/1_2_yosys.v
+
+$(GATE_NETLIST): $(wildcard rtl/*.sv rtl/asap7/*.sv) syn/config.mk
+	QDC_REDUCED=1 SYNTH_MINIMUM_KEEP_SIZE=100 bash syn/synth.sh qdc_ddrc
+
+gate-synth: $(GATE_NETLIST)
+
+gate: $(GATE_NETLIST)
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_gate.py
 
 clean:
 	rm -rf build
