@@ -1,0 +1,101 @@
+import os
+import sys
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+GATE = Path(__file__).resolve().parent
+DV = GATE.parent
+REPO = DV.parent
+sys.path.insert(0, str(DV))
+from test_runner import read_filelist, with_checkers  # noqa: E402
+
+BUILD = Path(os.environ.get("QDC_GATE_BUILD_DIR", REPO / "build" / "gate")).resolve()
+NETLIST = Path(os.environ.get("QDC_GATE_NETLIST", REPO / "build" / "synth" / "results" / "qdc_ddrc_reduced" /
+                              "1_2_yosys.v")).resolve()
+SEED = int(os.environ.get("QDC_SEED", "1"))
+BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "3"))
+TOPLEVEL = "qdc_ddrc"
+
+# The netlist runs one top-level test with the scoreboard and the reset check. The reduced RTL runs the same
+# top-level test first, so that a failure of the netlist is not one of the reduced sizes.
+RTL_CASES = [("test_top", "test_random_mix")]
+NETLIST_CASES = [("test_top", "test_random_mix"), ("test_gate_reset", "test_reset_outputs_known")]
+
+
+def cell_models():
+    flow_home = os.environ.get("FLOW_HOME", "")
+    stdcell = Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    models = sorted(stdcell.glob("*RVT*.v"))
+    if not flow_home or not models:
+        pytest.fail("FLOW_HOME must point to the OpenROAD flow with the ASAP7 cell models")
+    return [str(path) for path in models] + [str(stdcell / "empty.v")]
+
+
+@pytest.fixture(scope="session")
+def rtl_build():
+    sources, includes = read_filelist(REPO / "rtl" / "qdc_ddrc.f")
+    build_dir = BUILD / "rtl"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=with_checkers(sources),
+        includes=includes,
+        hdl_toplevel=TOPLEVEL,
+        build_dir=build_dir,
+        defines={"QDC_REDUCED": 1},
+        build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-O2",
+                    "--build-jobs", str(BUILD_JOBS)],
+        timescale=("1ns", "1ps"),
+    )
+    return runner, build_dir
+
+
+@pytest.fixture(scope="session")
+def netlist_build():
+    if not NETLIST.is_file():
+        pytest.fail(f"netlist {NETLIST} is missing, run make gate-synth")
+    build_dir = BUILD / "netlist"
+    runner = get_runner("icarus")
+    runner.build(
+        sources=[str(NETLIST)] + cell_models() + [str(REPO / "rtl" / "asap7" / "fakeregfile_64x64.sv")],
+        hdl_toplevel=TOPLEVEL,
+        build_dir=build_dir,
+        build_args=["-g2012"],
+        timescale=("1ns", "1ps"),
+    )
+    return runner, build_dir
+
+
+def run_case(build, module, testcase, plusargs=()):
+    runner, build_dir = build
+    for path in (DV, DV / "tests", GATE):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
+    test_dir = build_dir / "runs" / testcase
+    test_dir.mkdir(parents=True, exist_ok=True)
+    results = runner.test(
+        test_module=module,
+        hdl_toplevel=TOPLEVEL,
+        hdl_toplevel_lang="verilog",
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=test_dir,
+        seed=SEED,
+        plusargs=list(plusargs),
+        extra_env={"QDC_SEED": str(SEED), "QDC_RESULTS": str(test_dir / "results.txt")},
+        timescale=("1ns", "1ps"),
+        log_file=test_dir / "sim.log",
+    )
+    total, failed = get_results(results)
+    assert total == 1 and failed == 0, f"{testcase} failed, log in {test_dir}"
+
+
+@pytest.mark.parametrize("module,testcase", RTL_CASES)
+def test_reduced_rtl(rtl_build, module, testcase):
+    run_case(rtl_build, module, testcase, [f"+verilator+rand+reset+2", f"+verilator+seed+{SEED + 1}"])
+
+
+@pytest.mark.parametrize("module,testcase", NETLIST_CASES)
+def test_netlist(netlist_build, module, testcase):
+    run_case(netlist_build, module, testcase)
