@@ -56,10 +56,10 @@ make "${flow_vars[@]}" synth
 # cells and buffers added later.
 utilization_limit=40
 stat="$build/reports/$run/synth_stat.txt"
-read -r pins area < <(awk -v top="=== $top ===" '
-  $0 == top { in_top = 1 }
+read -r pins area < <(awk -v top="$top" '
+  $0 == "=== " top " ===" { in_top = 1 }
   in_top && /port bits/ { pins = $1; in_top = 0 }
-  /Chip area for top module/ { area = $NF }
+  $0 ~ "Chip area for (top )?module .." top "'"'"':" { area = $NF }
   END { print pins, area }' "$stat")
 if [[ -z "$pins" || -z "$area" ]]; then
   echo "no port bits or area for $top in $stat" >&2

@@ -16,12 +16,12 @@ NETLIST = Path(os.environ.get("QDC_GATE_NETLIST", REPO / "build" / "synth" / "re
                               "1_2_yosys.v")).resolve()
 SEED = int(os.environ.get("QDC_SEED", "1"))
 BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "3"))
+REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against existing builds
 TOPLEVEL = "qdc_ddrc"
 
-# The netlist runs one top-level test with the scoreboard and the reset check. The reduced RTL runs the same
-# top-level test first, so that a failure of the netlist is not one of the reduced sizes.
-RTL_CASES = [("test_top", "test_random_mix")]
-NETLIST_CASES = [("test_top", "test_random_mix"), ("test_gate_reset", "test_reset_outputs_known")]
+# The reduced RTL runs the top-level test too, so that a failure of the netlist is not one of the reduced sizes.
+RTL_CASES = [("test_gate_top", "test_random_mix_reduced")]
+NETLIST_CASES = [("test_gate_top", "test_random_mix_reduced"), ("test_gate_reset", "test_reset_outputs_known")]
 
 
 def cell_models():
@@ -38,6 +38,8 @@ def rtl_build():
     sources, includes = read_filelist(REPO / "rtl" / "qdc_ddrc.f")
     build_dir = BUILD / "rtl"
     runner = get_runner("verilator")
+    if REUSE and (build_dir / TOPLEVEL).exists():
+        return runner, build_dir
     runner.build(
         sources=with_checkers(sources),
         includes=includes,
@@ -57,6 +59,8 @@ def netlist_build():
         pytest.fail(f"netlist {NETLIST} is missing, run make gate-synth")
     build_dir = BUILD / "netlist"
     runner = get_runner("icarus")
+    if REUSE and (build_dir / "sim.vvp").exists():
+        return runner, build_dir
     runner.build(
         sources=[str(NETLIST)] + cell_models() + [str(REPO / "rtl" / "asap7" / "fakeregfile_64x64.sv")],
         hdl_toplevel=TOPLEVEL,

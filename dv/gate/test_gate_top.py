@@ -1,0 +1,29 @@
+import os
+import random
+
+import cocotb
+
+from qdc_tb.env import Config
+from test_top import random_traffic, read_back, start
+
+SEED = int(os.environ.get("QDC_SEED", "1"))
+
+# The write watermarks of the full-size tests exceed the 15 host entries of the reduced write queue, and the
+# register file refuses them.
+REDUCED = Config(wm_high=12, wm_low=4, min_wr_batch=4)
+
+
+@cocotb.test()
+async def test_random_mix_reduced(dut):
+    env = await start(dut, REDUCED)
+    rng = random.Random(SEED + 10)
+    env.set_backpressure(r_ready_percent=70, b_ready_percent=60)
+    hot = [env.config.encode(rng.randrange(2), rng.randrange(8), rng.randrange(4), rng.randrange(4), rng.randrange(4))
+           for _ in range(12)]
+    spread = [rng.randrange(env.config.capacity) for _ in range(200)]
+    await random_traffic(env, rng, 900, hot + spread)
+    await env.drain()
+    env.set_backpressure()
+    await read_back(env, sorted(set(hot + spread)))
+    cocotb.log.info("random mix: %d reads, %d writes, %d bursts", env.tlm.completed_reads, env.tlm.completed_writes,
+                    len(env.device.column_cycles))
