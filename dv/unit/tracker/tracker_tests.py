@@ -265,3 +265,74 @@ async def test_act_burst_after_refresh(dut):
     dut._log.info("burst: %d ACTs in %d cycles", burst_acts, cycles)
     assert burst_acts > 1.6 * 1200, "the burst did not keep both ranks busy"
     assert bench.model.pending_events >= 8, "not every bank set reached the threshold in the burst"
+
+
+# EMPTY ENTRIES AND THE VICTIM
+
+
+async def act_round(bench, rows):
+    """One ACT of every bank in rows (bank -> row), one bank of each rank per cycle, each at least tRC after the
+    last ACT of its bank."""
+    rank_queues = [[bank for bank in sorted(rows) if bank // 32 == rank] for rank in (0, 1)]
+    while any(rank_queues):
+        lanes = {}
+        for lane, queue in zip((1, 2), rank_queues):
+            if queue and bench.cycle - bench.last_act[queue[0]] >= TRC_CYCLES:
+                bank = queue.pop(0)
+                rank, bg, ba = bank_fields(bank)
+                lanes[lane] = Cmd(CMD_ACT, rank=rank, bg=bg, ba=ba, row=rows[bank], slot=bench.rng.randrange(8))
+        await bench.step(lanes)
+
+
+async def rfm_both_ranks(bench):
+    await bench.step({3: Cmd(CMD_RFMAB, rank=0)})
+    await bench.step({3: Cmd(CMD_RFMAB, rank=1)})
+    await bench.idle(6)
+
+
+@cocotb.test()
+async def test_empty_entries_match_no_row(dut):
+    # A cleared table keeps row 0 with count 0 in its empty entries. An ACT of row 0 must miss them and take one
+    # empty entry, so the next new row still finds an empty entry and stays below a threshold of two.
+    threshold = 2
+    bench = await started(dut, threshold, seed=SEED + 9)
+    rng = bench.rng
+    banks = range(64)
+    for _ in range(2):
+        first = {bank: rng.randrange(1, 1 << 16) for bank in banks}
+        second = {bank: first[bank] ^ 0x0F0F for bank in banks}
+        for rows in (first, {bank: 0 for bank in banks}, second):
+            await act_round(bench, rows)
+        await bench.idle(6)
+        assert not any(bench.model.pending), "stimulus: a bank reached the threshold before the last round"
+
+        # Row 0 now has a real entry, so its second ACT reaches the threshold
+        await act_round(bench, {bank: 0 for bank in banks})
+        await bench.idle(6)
+        assert all(bench.model.pending), "stimulus: row 0 did not reach the threshold"
+        await rfm_both_ranks(bench)
+    await bench.finish()
+
+
+@cocotb.test()
+async def test_victim_among_equal_counts(dut):
+    # Sixteen rows at count 1 fill every entry, so each new row replaces exactly one of several equal smallest
+    # entries and comes back at the smallest count + 1. Which of the equal entries goes cannot change a later
+    # count, so the order among them is not seen here, but no victim, several victims or a larger one are.
+    threshold = 4
+    bench = await started(dut, threshold, seed=SEED + 10)
+    rng = bench.rng
+    banks = range(64)
+    filled = {bank: rng.sample(range(1, 1 << 16), 17) for bank in banks}
+    order = list(range(16)) + [16, 0, 15, 16, 1, 14, 2]
+    for position, entry in enumerate(order):
+        await act_round(bench, {bank: filled[bank][entry] for bank in banks})
+        if position < len(order) - 1:
+            assert not any(bench.model.pending), f"stimulus: a bank reached the threshold in round {position}"
+
+    # The seventeenth row reaches the threshold on its third ACT
+    await act_round(bench, {bank: filled[bank][16] for bank in banks})
+    await bench.idle(6)
+    assert all(bench.model.pending), "stimulus: the new row did not reach the threshold"
+    await rfm_both_ranks(bench)
+    await bench.finish()
