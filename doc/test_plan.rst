@@ -109,4 +109,6 @@ Unit testbenches
   partition of the order, and the virtual-time wrap cases at a 24-bit width. ``dv/unit/acct_smoke`` holds the
   designer's directed checks.
 - ``dv/unit/tracker``: the row-hammer tracker against a space-saving model, including RFMs that meet updates in
-  flight and two ACTs per cycle on two ranks. ``dv/unit/tracker_smoke`` holds the designer's directed checks.
+  flight and two ACTs per cycle on two ranks. Directed ACT sequences show that an empty entry never matches the
+  row it still holds and that a new row replaces exactly one of several entries at the smallest count. Which of
+  those entries is replaced changes no later count, so the order among them cannot be seen at the ports. ``dv/unit/tracker_smoke`` holds the designer's directed checks.

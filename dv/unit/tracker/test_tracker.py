@@ -67,6 +67,29 @@ def test_model_empty_entries_match_nothing():
     assert table.activate(0) == 1 and table.counts == [1] + [0] * (TABLE_ENTRIES - 1)
 
 
+def test_model_order_among_equal_counts_unseen():
+    # Replacing the highest-numbered of the smallest entries instead gives the same count on every ACT, which is
+    # why the tracker's own order among equal counts is not checked at its ports
+    class HighestFirst(SpaceSavingTable):
+        def activate(self, row):
+            for entry in range(TABLE_ENTRIES):
+                if self.counts[entry] and self.rows[entry] == row:
+                    self.counts[entry] += 1
+                    return self.counts[entry]
+            victim = min(range(TABLE_ENTRIES), key=lambda entry: (self.counts[entry], -entry))
+            self.rows[victim] = row
+            self.counts[victim] += 1
+            return self.counts[victim]
+
+    rng = random.Random(5)
+    for _ in range(100):
+        lowest, highest = SpaceSavingTable(), HighestFirst()
+        rows = rng.randint(17, 40)
+        for _ in range(400):
+            row = rng.randrange(rows)
+            assert lowest.activate(row) == highest.activate(row)
+
+
 def test_model_never_below_true_count():
     rng = random.Random(3)
     model = TrackerModel(threshold=1 << 13)
