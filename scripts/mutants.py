@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Draw and run one-line RTL mutants (deliberate test bugs) against the unit and top-level tests.
 
-draw:  picks lines with shuf from the RTL of each unit, half in control logic, and appends rows to
-       mutants/table.tsv. Existing rows are never rewritten.
-run:   applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
-       the copy, and fails when a mutant survives without a waiver or does not build. A row whose test is an
-       eqy run is a proof of equivalence and passes only when eqy proves it.
+draw:     picks lines with shuf from the RTL of each unit, half in control logic, and appends rows to
+          mutants/table.tsv. Existing rows are never rewritten.
+relocate: gives a row whose text moved the line where its text now stands, when that text is found exactly once
+          in its file. A row whose text is gone leaves the table and one row of its class is drawn in its unit.
+run:      applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
+          the copy, and fails when a mutant survives without a waiver or does not build. A row whose test is an
+          eqy run is a proof of equivalence and passes only when eqy proves it.
 """
 import argparse
 import concurrent.futures
@@ -16,6 +18,7 @@ import shutil
 import subprocess
 import sys
 import threading
+import xml.etree.ElementTree as ElementTree
 import zlib
 from pathlib import Path
 
@@ -27,10 +30,9 @@ FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 TOP_RUNNER = "dv/test_runner.py"
 TOP_EXECUTABLE = "qdc_ddrc"
 
-# Compiler speed settings of the top-level mutant builds. The Verilator flags and defines stay those of
-# dv/test_runner.py. Unoptimized code compiles about three times faster, and the killer tests are short.
+# Compiler speed settings of the mutant builds. The Verilator flags and defines stay those of the test runners.
+# Unoptimized code compiles about three times faster, and the killer tests are short.
 MUTANT_OPT = "OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0"
-BASE = "base"
 
 # Fixed operator list: (name, pattern, replacement). The first match on the line is replaced.
 OPERATORS = [
@@ -114,15 +116,40 @@ def read_table():
     if not TABLE.exists():
         return []
     with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
 
 
 def write_table(rows):
     TABLE.parent.mkdir(exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        # Fields are written as they are, so a test's own quotes stay readable.
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                quoting=csv.QUOTE_NONE, quotechar=None)
         writer.writeheader()
         writer.writerows(rows)
+
+
+def draw_in_unit(unit, info, taken, control_count, data_count, seed, next_id):
+    """New rows on lines of the unit not yet in the table, numbered from next_id."""
+    lines = [item for item in candidate_lines(info["files"]) if (item[0], item[1]) not in taken]
+    control = [item for item in lines if item[2] == "control"]
+    data = [item for item in lines if item[2] == "data"]
+    chosen = shuf(control, control_count, seed) + shuf(data, data_count, seed)
+    added = []
+    for name, number, kind in chosen:
+        old = (ROOT / "rtl" / name).read_text().splitlines()[number - 1]
+        result = mutate(old, seed)
+        if result is None:
+            continue
+        _, new = result
+        added.append({"id": f"M{next_id + len(added):02d}", "unit": unit, "file": name, "line": str(number),
+                      "class": kind, "old": old.strip(), "new": new.strip(), "test": info["test"],
+                      "waiver": ""})
+    return added
+
+
+def next_row_id(rows):
+    return max((int(row["id"][1:]) for row in rows), default=0) + 1
 
 
 def draw(args):
@@ -130,28 +157,78 @@ def draw(args):
     taken = {(row["file"], int(row["line"])) for row in rows}
     units = {unit: info for unit, info in unit_files().items() if not args.unit or unit == args.unit}
     share = max(1, args.count // len(units))
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     added = []
     for unit, info in units.items():
-        lines = [item for item in candidate_lines(info["files"]) if (item[0], item[1]) not in taken]
-        control = [item for item in lines if item[2] == "control"]
-        data = [item for item in lines if item[2] == "data"]
         half = share // 2
-        chosen = shuf(control, share - half, args.seed) + shuf(data, half, args.seed)
-        for name, number, kind in chosen:
-            old = (ROOT / "rtl" / name).read_text().splitlines()[number - 1]
-            result = mutate(old, args.seed)
-            if result is None:
-                continue
-            _, new = result
-            added.append({"id": f"M{next_id:02d}", "unit": unit, "file": name, "line": str(number),
-                          "class": kind, "old": old.strip(), "new": new.strip(), "test": info["test"],
-                          "waiver": ""})
-            next_id += 1
-            if len(added) >= args.count:
-                break
+        added += draw_in_unit(unit, info, taken, share - half, half, args.seed, next_row_id(rows + added))
+        if len(added) >= args.count:
+            added = added[:args.count]
+            break
     write_table(rows + added)
     print(f"drew {len(added)} mutants into {TABLE.relative_to(ROOT)}")
+
+
+def find_text(row):
+    """Where the row's old text stands now: ("at line", n), ("moved", n), ("gone", None) or ("ambiguous", None)
+    when the text left its line and stands on more than one other line of its file."""
+    path = ROOT / "rtl" / row["file"]
+    if not path.is_file():
+        return "gone", None
+    lines = [text.strip() for text in path.read_text().splitlines()]
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return "at line", number
+    found = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    if len(found) == 1:
+        return "moved", found[0]
+    return ("gone", None) if not found else ("ambiguous", None)
+
+
+def relocate(args):
+    rows = read_table()
+    units = unit_files()
+    kept = []
+    gone = []
+    ambiguous = []
+    moved = 0
+    for row in rows:
+        where, number = find_text(row)
+        if where == "moved":
+            print(f"{row['id']} {row['file']} line {row['line']} -> {number}")
+            row = dict(row, line=str(number))
+            moved += 1
+        elif where == "gone":
+            gone.append(row)
+            continue
+        elif where == "ambiguous":
+            ambiguous.append(row)
+        kept.append(row)
+    if ambiguous:
+        for row in ambiguous:
+            print(f"{row['id']} {row['file']}:{row['line']} is not at its line and stands on several lines: "
+                  f"{row['old']}")
+        print("table left unchanged")
+        return 1
+
+    # A row whose line is gone is replaced by one of its class in its unit. The new row takes the next number.
+    taken = {(row["file"], int(row["line"])) for row in kept}
+    added = []
+    for row in gone:
+        control = 1 if row["class"] == "control" else 0
+        new = draw_in_unit(row["unit"], units[row["unit"]], taken, control, 1 - control, args.seed,
+                           next_row_id(rows + added))
+        if not new:
+            print(f"{row['id']} {row['file']}:{row['line']} is gone and no line of unit {row['unit']} is left")
+            return 1
+        taken.add((new[0]["file"], int(new[0]["line"])))
+        added += new
+        print(f"{row['id']} {row['file']}:{row['line']} is gone, {new[0]['id']} drawn at "
+              f"{new[0]['file']}:{new[0]['line']}: {new[0]['old']} -> {new[0]['new']}")
+        if is_proof(row) or row["waiver"]:
+            print(f"{row['id']} had a proof or a waiver, which no longer applies")
+    write_table(kept + added)
+    print(f"relocate: {len(kept) - moved} rows in place, {moved} moved, {len(gone)} gone, {len(added)} drawn")
+    return 0
 
 
 def is_top_level(row):
@@ -162,9 +239,11 @@ def is_proof(row):
     return row["test"].startswith("eqy ")
 
 
-def compile_env():
-    """Make variables and ccache settings for a top-level mutant build."""
-    env = {"MAKEFLAGS": MUTANT_OPT}
+def compile_env(workers):
+    """Make variables and ccache settings for a mutant build."""
+    # A top-level build shares the cores with the other workers.
+    build_jobs = max(2, (os.cpu_count() or 2) // workers)
+    env = {"MAKEFLAGS": MUTANT_OPT, "QDC_BUILD_JOBS": os.environ.get("QDC_BUILD_JOBS", str(build_jobs))}
     if shutil.which("ccache"):
         # Only the generated files a mutant changes compile again, so every mutant shares one cache.
         env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", str(BUILD / "ccache")),
@@ -173,9 +252,8 @@ def compile_env():
     return env
 
 
-def apply(row, work):
-    """Copies rtl/ under work with the row's line replaced, or unchanged without a row. False when the line is
-    gone."""
+def apply(row, work, number=None):
+    """Copies rtl/ under work with the row's text at line number replaced, or unchanged without a row."""
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
@@ -184,16 +262,12 @@ def apply(row, work):
                                 for item in (ROOT / "rtl" / "qdc_ddrc.f").read_text().splitlines()
                                 if item.strip()))
     if row is None:
-        return True
+        return
     target = work / "rtl" / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].strip() != row["old"]:
-        return False
     indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"] + "\n"
     target.write_text("".join(lines))
-    return True
 
 
 def failure_reason(work, logs):
@@ -207,19 +281,66 @@ def failure_reason(work, logs):
     return ""
 
 
+def check_types():
+    """Exception types raised by a check: assert, a cocotb time-out and every AssertionError subclass of dv/."""
+    names = {"AssertionError", "SimTimeoutError"}
+    pattern = re.compile(r"^class (\w+)\((\w+)\)", re.MULTILINE)
+    found = [match.groups() for path in (ROOT / "dv").rglob("*.py") for match in pattern.finditer(path.read_text())]
+    grew = True
+    while grew:
+        grew = False
+        for name, base in found:
+            if base in names and name not in names:
+                names.add(name)
+                grew = True
+    return names
+
+
+def unit_verdict(work, output):
+    """Killed only when a cocotb test of the run failed in a check, a watchdog or a bound assertion. The results
+    files are read from the mutant's own build folder, which apply() emptied, so none is left from another run."""
+    results = sorted((work / "sim").rglob("results*.xml"))
+    if not results:
+        return "no check failed", "no cocotb results file"
+    types = check_types()
+    ran = 0
+    for path in results:
+        try:
+            tree = ElementTree.parse(path)
+        except ElementTree.ParseError:
+            return "no check failed", f"unreadable {path.name}"
+        for case in tree.iter("testcase"):
+            ran += 1
+            failure = case.find("failure")
+            if failure is None:
+                continue
+            kind = failure.get("type", "")
+            message = failure.get("message", "").splitlines()[0] if failure.get("message") else ""
+            if kind in types:
+                return "killed", f"{case.get('name')}: {kind}: {message}"[:160]
+            # A bound assertion ends the simulation, which cocotb reports as SimFailure.
+            if kind == "SimFailure":
+                fired = re.search(r"%Error: \S+: Assertion failed.*|Assertion failed.*", output)
+                if fired:
+                    return "killed", f"{case.get('name')}: {fired.group(0)}"[:160]
+    if not ran:
+        return "no check failed", "no test ran"
+    return None, ""
+
+
 def copy_env(work):
     return dict(os.environ, QDC_RTL_DIR=str(work / "rtl"), QDC_BUILD_DIR=str(work / "sim"),
                 QDC_FILELIST=str(work / "rtl" / "qdc_ddrc.f"))
 
 
-def run_base(rows, timeout):
-    """Builds the unchanged top level with the mutant compiler settings and runs every top-level killer test on
-    it. A killer that fails here would count any mutant as killed. Returns the failed commands."""
-    work = BUILD / BASE
+def run_base(commands, name, timeout, workers):
+    """Builds the unchanged design with the mutant compiler settings and runs the killer commands on it. A killer
+    that fails here would count any mutant as killed. Returns the failed commands."""
+    work = BUILD / name
     apply(None, work)
-    env = dict(copy_env(work), **compile_env())
+    env = dict(copy_env(work), **compile_env(workers))
     failed = []
-    for command in sorted({row["test"] for row in rows}):
+    for command in commands:
         try:
             result = subprocess.run(["bash", "-c", command], cwd=ROOT, env=env,
                                     capture_output=True, text=True, timeout=timeout)
@@ -229,23 +350,29 @@ def run_base(rows, timeout):
                 failed.append(command)
         except subprocess.TimeoutExpired:
             failed.append(command)
-        # Later commands reuse the build.
+        # Later top-level commands reuse the build.
         env["QDC_REUSE_BUILD"] = "1"
     return failed
 
 
-def run_one(row, timeout, base_done=None):
+def base_key(row):
+    """The base run a row waits for: one for every top-level killer, one per unit killer, none for a proof."""
+    if is_proof(row):
+        return None
+    return "top" if is_top_level(row) else row["test"]
+
+
+def run_one(row, timeout, workers):
     """Returns (outcome, detail). Outcomes: killed, survived, waived, equivalent, not proved, not built,
-    no check failed, time-out, line gone."""
+    no check failed, time-out, line gone, ambiguous."""
+    where, number = find_text(row)
+    if where in ("gone", "ambiguous"):
+        return ("line gone" if where == "gone" else "ambiguous"), "run scripts/mutants.py relocate"
     work = BUILD / row["id"]
-    if not apply(row, work):
-        return "line gone", ""
-    env = copy_env(work)
-    if is_top_level(row):
-        env.update(compile_env())
-        # The unchanged build fills the compiler cache first, so a mutant compiles only the files it changes.
-        if base_done is not None:
-            base_done.wait()
+    apply(row, work, number)
+    env = dict(copy_env(work), **compile_env(workers))
+    # A cocotb run stops at its first failed test, which is all the verdict reads.
+    env["COCOTB_MAX_FAILURES"] = "1"
     try:
         result = subprocess.run(["bash", "-c", row["test"]], cwd=ROOT, env=env,
                                 capture_output=True, text=True, timeout=timeout)
@@ -263,7 +390,8 @@ def run_one(row, timeout, base_done=None):
         return "not built", ""
     if not is_top_level(row):
         if result.returncode != 0:
-            return "killed", failure_reason(work, [work / "test.log"])
+            outcome, detail = unit_verdict(work, output)
+            return (outcome, detail) if outcome else ("no check failed", "test failed outside its checks")
         return ("waived", "") if row["waiver"] else ("survived", "")
     if not (work / "sim" / TOP_EXECUTABLE).exists():
         return "not built", ""
@@ -281,6 +409,8 @@ def describe(row, outcome, detail):
         return f": {row['waiver']}"
     if outcome == "equivalent":
         return f" ({row['test']})"
+    if detail:
+        return f": {detail} ({row['file']}:{row['line']} {row['old']} -> {row['new']})"
     return f" ({row['file']}:{row['line']} {row['old']} -> {row['new']})"
 
 
@@ -292,38 +422,62 @@ def run(args):
               if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
     skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
 
-    # The unchanged top level builds and runs its killers beside the unit mutants. A free worker then takes a
-    # top-level mutant when the control build is done, and a unit mutant otherwise.
-    top_rows = [row for row in chosen if is_top_level(row)]
-    unit_rows = [row for row in chosen if not is_top_level(row)]
-    base_done = threading.Event()
-    lock = threading.Lock()
+    # Every killer first runs on the unchanged design, which also fills the compiler cache, so a mutant compiles
+    # only the generated files its line changes. A row starts once the base run of its killer is done, and free
+    # workers take the long top-level rows first.
+    bases = {}
+    top_commands = sorted({row["test"] for row in chosen if base_key(row) == "top"})
+    if top_commands:
+        bases["top"] = (top_commands, "base")
+    for row in chosen:
+        key = base_key(row)
+        if key not in (None, "top") and key not in bases:
+            bases[key] = ([key], f"base-{row['unit']}")
+    done = {key: False for key in bases}
+    base_failed = []
+    tasks = [("base", key) for key in bases]
+    tasks += [("row", row) for row in chosen if base_key(row) == "top"]
+    tasks += [("row", row) for row in chosen if base_key(row) != "top"]
+    ready = threading.Condition()
     results = {}
+
+    def next_task():
+        for task in tasks:
+            if task[0] == "base" or base_key(task[1]) is None or done[base_key(task[1])]:
+                tasks.remove(task)
+                return task
+        return None
 
     def worker():
         while True:
-            with lock:
-                if top_rows and (base_done.is_set() or not unit_rows):
-                    row = top_rows.pop(0)
-                elif unit_rows:
-                    row = unit_rows.pop(0)
-                else:
+            with ready:
+                task = next_task()
+                while task is None and tasks:
+                    ready.wait()
+                    task = next_task()
+                if task is None:
                     return
-            outcome, detail = run_one(row, args.timeout, base_done)
-            with lock:
-                results[row["id"]] = (outcome, detail)
-                print(f"{row['id']} {row['unit']} {outcome}{describe(row, outcome, detail)}", flush=True)
+            kind, item = task
+            if kind == "base":
+                commands, name = bases[item]
+                try:
+                    failed = run_base(commands, name, args.timeout, args.jobs)
+                except (OSError, subprocess.SubprocessError) as error:
+                    failed = [f"{command} ({error})" for command in commands]
+                with ready:
+                    base_failed.extend(failed)
+                    done[item] = True
+                    ready.notify_all()
+                continue
+            outcome, detail = run_one(item, args.timeout, args.jobs)
+            with ready:
+                results[item["id"]] = (outcome, detail)
+                print(f"{item['id']} {item['unit']} {outcome}{describe(item, outcome, detail)}", flush=True)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = pool.submit(run_base, list(top_rows), args.timeout) if top_rows else None
-        if base is not None:
-            base.add_done_callback(lambda _: base_done.set())
-        else:
-            base_done.set()
         workers = [pool.submit(worker) for _ in range(args.jobs)]
-        for done in workers:
-            done.result()
-        base_failed = base.result() if base is not None else []
+        for finished in workers:
+            finished.result()
     counts = {}
     for outcome, _ in results.values():
         counts[outcome] = counts.get(outcome, 0) + 1
@@ -343,7 +497,9 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", default="1")
-    draw_parser.add_argument("--unit", help="draw only in this unit, to replace a row whose line is gone")
+    draw_parser.add_argument("--unit", help="draw only in this unit")
+    relocate_parser = sub.add_parser("relocate")
+    relocate_parser.add_argument("--seed", default="1")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
@@ -353,6 +509,8 @@ def main():
     if args.command == "draw":
         draw(args)
         return 0
+    if args.command == "relocate":
+        return relocate(args)
     return run(args)
 
 
