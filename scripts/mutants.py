@@ -356,7 +356,7 @@ def run_base(commands, name, timeout, workers):
 
 
 def base_key(row):
-    """The base run a row waits for: one for every top-level killer, one per unit killer, none for a proof."""
+    """The base run of a row's killer: one for every top-level killer, one per unit killer, none for a proof."""
     if is_proof(row):
         return None
     return "top" if is_top_level(row) else row["test"]
@@ -422,9 +422,9 @@ def run(args):
               if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
     skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
 
-    # Every killer first runs on the unchanged design, which also fills the compiler cache, so a mutant compiles
-    # only the generated files its line changes. A row starts once the base run of its killer is done, and free
-    # workers take the long top-level rows first.
+    # Every killer also runs on the unchanged design. The top-level base run comes first and fills the compiler
+    # cache, so a top-level mutant waits for it and then compiles only the generated files its line changes. A unit
+    # build is small, so unit rows start beside their base runs. Free workers take the long top-level rows first.
     bases = {}
     top_commands = sorted({row["test"] for row in chosen if base_key(row) == "top"})
     if top_commands:
@@ -435,15 +435,16 @@ def run(args):
             bases[key] = ([key], f"base-{row['unit']}")
     done = {key: False for key in bases}
     base_failed = []
-    tasks = [("base", key) for key in bases]
+    tasks = [("base", key) for key in bases if key == "top"]
     tasks += [("row", row) for row in chosen if base_key(row) == "top"]
+    tasks += [("base", key) for key in bases if key != "top"]
     tasks += [("row", row) for row in chosen if base_key(row) != "top"]
     ready = threading.Condition()
     results = {}
 
     def next_task():
         for task in tasks:
-            if task[0] == "base" or base_key(task[1]) is None or done[base_key(task[1])]:
+            if task[0] == "base" or base_key(task[1]) != "top" or done["top"]:
                 tasks.remove(task)
                 return task
         return None
