@@ -2,9 +2,11 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top coverage mutants model synth clean
+.PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth clean
+.PHONY: coverage-report relocate
 
-ci: lint elab test mutants
+# The coverage step runs every test of `make test` with coverage on, so CI does not run the tests twice.
+ci: lint elab coverage formal mutants
 
 lint:
 	bash scripts/lint.sh rtl/qdc_ddrc.f
@@ -32,13 +34,9 @@ test-unit:
 test-top:
 	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py
 
-# Line, branch and cover-property coverage of the RTL, built in build/coverage. Not part of CI.
-# Unit benches without the coverage switch (ECC and PHY, registers, smoke tests) are left out.
-COVERAGE_JOBS ?= 3
-COVERAGE_UNIT_TESTS = dv/unit/queues/test_queues.py \
-	dv/unit/acct/test_acct.py \
-	dv/unit/timing/test_timing.py \
-	dv/unit/tracker/test_tracker.py
+# Line, branch and cover-property coverage of the RTL, built in build/coverage. Every unit bench and top-level test
+# of `make test` runs here with the same checks.
+COVERAGE_JOBS ?= auto
 
 # Stale results and coverage files are removed first, so that a test which no longer runs shows as a missing file.
 # The report runs even when a test fails, and the target then fails.
@@ -46,15 +44,28 @@ coverage:
 	if [ -d build/coverage ]; then find build/coverage \( -name 'coverage*.dat' -o -name 'results*.xml' \) -delete; fi
 	status=0; \
 	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) --dist loadfile \
-		$(COVERAGE_UNIT_TESTS) || status=1; \
+		$(UNIT_TESTS) || status=1; \
 	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) dv/test_runner.py || status=1; \
 	$(PYTHON) scripts/coverage.py || status=1; \
 	exit $$status
 
-# Mutants run at once. A top-level mutant runs make -j4 for its own simulator.
+# Merges and reports the coverage files of an earlier run
+coverage-report:
+	$(PYTHON) scripts/coverage.py
+
+# Moves table rows to the lines where their text now stands, after RTL edits
+relocate:
+	$(PYTHON) scripts/mutants.py relocate
+
+# Mutants run at once. A top-level mutant builds its simulator on its share of the cores.
 MUTANT_JOBS ?= 4
 mutants:
 	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# SymbiYosys proofs in formal/, one sby task and one line per property.
+FORMAL_JOBS ?= 3
+formal:
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
 
 model:
 	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples
