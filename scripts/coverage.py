@@ -2,6 +2,7 @@
 """Line, branch and cover-property coverage of the RTL from a QDC_COVERAGE=1 run."""
 import argparse
 import csv
+import fnmatch
 import importlib.util
 import re
 import subprocess
@@ -13,9 +14,12 @@ ROOT = Path(__file__).resolve().parent.parent
 RUN = ROOT / "build" / "coverage"
 WAIVERS = ROOT / "dv" / "coverage_waivers.tsv"
 UNITS = ROOT / "mutants" / "units.tsv"
+TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 
 # Unit benches run by `make coverage`, by build folder
-UNIT_BUILDS = ("unit_queues", "unit_timing", "unit_tracker", "unit_acct_vt32", "unit_acct_vt24")
+UNIT_BUILDS = ("unit_queues", "unit_timing", "unit_tracker", "unit_acct_vt32", "unit_acct_vt24", "unit_ecc", "regs",
+               "ram_flops_64x512", "ram_macro_64x512", "ram_macro_128x100", "ram_macro_32x480", "ram_flops_16x8",
+               "acct_smoke", "unit_tracker_smoke")
 TOP_BUILD = "dv_top"
 EXCLUDED_FOLDERS = ("rtl/checkers/", "rtl/asap7/")  # assertions and macro models are not the design
 BLOCKS_LISTED = 30
@@ -33,6 +37,13 @@ def top_level_cases():
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return [name for _, name in module.CASES]
+
+
+def plan_tests():
+    """Test names and patterns of the test plan's top-level table."""
+    if not TEST_PLAN.is_file():
+        raise CoverageError(f"test plan {TEST_PLAN.relative_to(ROOT)} is missing")
+    return sorted(set(re.findall(r"``(test_[\w*]+)``", TEST_PLAN.read_text())))
 
 
 def coverage_files(run):
@@ -302,6 +313,14 @@ def report(run, target, out):
         write(f"  {name + ':' + str(line):<36} {arm:<9}  {text[line - 1].strip()[:70] if line <= len(text) else ''}")
     write("")
 
+    cases = top_level_cases()
+    planned = plan_tests()
+    unmatched = [name for name in planned if not fnmatch.filter(cases, name)]
+    write(f"Test plan ({len(planned) - len(unmatched)} of {len(planned)} entries ran)")
+    for name in unmatched:
+        write(f"  {name} is in the test plan but not in the top-level runner")
+    write("")
+
     covers = cover_properties(points)
     write(f"Cover properties ({sum(1 for count in covers.values() if count)} of {len(covers)} reached)")
     for (name, line, arm), count in sorted(covers.items()):
@@ -321,6 +340,8 @@ def report(run, target, out):
     missed_covers = [f"{name}:{line}" for (name, line, _), count in sorted(covers.items()) if not count]
     if missed_covers:
         failures.append(f"cover properties never reached: {', '.join(missed_covers)}")
+    if unmatched:
+        failures.append(f"test plan entries that did not run: {', '.join(unmatched)}")
     return failures
 
 

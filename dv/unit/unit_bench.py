@@ -16,6 +16,14 @@ VERILATOR_ARGS = ["-y", str(RTL), "--assert", "--x-assign", "unique", "--x-initi
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
+def coverage_plusargs(results_xml):
+    """The coverage file of a run when coverage is on, beside its results file and named after it."""
+    if not COVERAGE:
+        return []
+    path = Path(results_xml)
+    return [f"+verilator+coverage+file+{path.with_name(path.name.replace('results', 'coverage', 1)).with_suffix('.dat')}"]
+
+
 def checkers(pattern):
     """Checker modules of the RTL matching pattern, then their binds."""
     found = sorted((RTL / "checkers").glob(pattern))
@@ -56,7 +64,6 @@ class UnitBench:
                      parameters=self.parameters, build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []),
                      timescale=("1ns", "1ps"))
         # Each run writes its own coverage file beside its results, so runs of one build never overwrite each other.
-        coverage_file = self.build_dir / results_name.replace(".xml", ".dat").replace("results", "coverage")
         results = runner.test(
             hdl_toplevel=self.top,
             test_module=self.test_module,
@@ -65,7 +72,7 @@ class UnitBench:
             results_xml=str(self.build_dir / results_name),
             seed=1,
             plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{self.random_seed}"]
-            + ([f"+verilator+coverage+file+{coverage_file}"] if COVERAGE else []),
+            + coverage_plusargs(self.build_dir / results_name),
             extra_env=self.extra_env,
             test_filter=test_filter,
         )

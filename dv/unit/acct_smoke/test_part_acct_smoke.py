@@ -1,6 +1,7 @@
 """Smoke tests of the partition accounting unit, with expected values worked from the specification's rules."""
 
 import os
+import sys
 from pathlib import Path
 
 import cocotb
@@ -265,9 +266,12 @@ async def settings_at_boundary(dut):
 def test_part_acct_smoke():
     from cocotb_tools.runner import get_results, get_runner
 
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    from unit_bench import BUILD_ROOT, COVERAGE, COVERAGE_ARGS, coverage_plusargs
+
     here = Path(__file__).resolve().parent
     rtl = Path(os.environ.get("QDC_RTL_DIR", here.parents[2] / "rtl"))
-    build_root = Path(os.environ.get("QDC_BUILD_DIR", here / "sim_build"))
+    build_root = BUILD_ROOT
     sources = [
         rtl / "qdc_pkg.sv",
         rtl / "qdc_part_order.sv",
@@ -281,7 +285,7 @@ def test_part_acct_smoke():
         sources=sources,
         hdl_toplevel="qdc_part_acct_tb",
         build_dir=build_root / "acct_smoke",
-        build_args=["--assert", "-Wno-fatal", "--build-jobs", "2"],
+        build_args=["--assert", "-Wno-fatal", "--build-jobs", "2"] + (COVERAGE_ARGS if COVERAGE else []),
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
@@ -291,6 +295,7 @@ def test_part_acct_smoke():
         test_dir=here,
         seed=SEED,
         results_xml=str(build_root / "acct_smoke" / "results.xml"),
+        plusargs=coverage_plusargs(build_root / "acct_smoke" / "results.xml"),
     )
     total, failed = get_results(results)
     assert total == 6 and failed == 0, f"{failed} of {total} smoke tests failed"

@@ -1,14 +1,16 @@
 """Builds the ECC, PHY and refresh unit harness on Verilator and runs its cocotb tests."""
 
-import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
 
 HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")) / "unit_ecc"
+sys.path.insert(0, str(HERE.parent))
+
+from unit_bench import BUILD_ROOT, COVERAGE, COVERAGE_ARGS, RTL, coverage_plusargs  # noqa: E402
+
+BUILD = BUILD_ROOT / "unit_ecc"
 
 SOURCES = [
     RTL / "qdc_pkg.sv",
@@ -38,7 +40,7 @@ def test_ecc_phy():
         hdl_toplevel=TOP,
         build_dir=BUILD,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL"],
+                    "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL"] + (COVERAGE_ARGS if COVERAGE else []),
         timescale=("1ns", "1ps"),
     )
     runner.test(
@@ -48,7 +50,7 @@ def test_ecc_phy():
         build_dir=BUILD,
         results_xml=str(BUILD / "results.xml"),
         seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"] + coverage_plusargs(BUILD / "results.xml"),
         # Rewriting asserts inside galois breaks its numba kernels, so only the tests are rewritten.
         extra_env={"COCOTB_REWRITE_ASSERTION_FILES": "test_*.py"},
     )

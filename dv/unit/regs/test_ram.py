@@ -2,6 +2,7 @@
 
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
@@ -69,8 +70,11 @@ async def ram_random(dut):
 def test_ram_unit():
     from cocotb_tools.runner import get_results, get_runner
 
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    from unit_bench import BUILD_ROOT, COVERAGE, COVERAGE_ARGS, coverage_plusargs
+
     root = Path(__file__).resolve().parents[3]
-    build_root = Path(os.environ.get("QDC_BUILD_DIR", Path(__file__).resolve().parent / "sim_build"))
+    build_root = BUILD_ROOT
     builds = [
         ("flops_64x512", {}, {"DEPTH": 64, "WIDTH": 512}),
         ("macro_64x512", {"QDC_ASAP7": 1}, {"DEPTH": 64, "WIDTH": 512}),
@@ -92,7 +96,7 @@ def test_ram_unit():
             build_dir=build_dir,
             defines=defines,
             parameters=parameters,
-            build_args=["--assert", "--public-flat-rw"],
+            build_args=["--assert", "--public-flat-rw"] + (COVERAGE_ARGS if COVERAGE else []),
             timescale=("1ns", "1ps"),
         )
         results = runner.test(
@@ -102,6 +106,7 @@ def test_ram_unit():
             test_dir=Path(__file__).resolve().parent,
             extra_env={"QDC_SEED": str(SEED)},
             results_xml=str(build_dir / "results.xml"),
+            plusargs=coverage_plusargs(build_dir / "results.xml"),
         )
         total, failed = get_results(results)
         if failed:

@@ -967,8 +967,11 @@ async def apb_reset_alone(dut):
 def test_regs_unit():
     from cocotb_tools.runner import get_results, get_runner
 
+    sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+    from unit_bench import BUILD_ROOT, COVERAGE, COVERAGE_ARGS, coverage_plusargs
+
     rtl = Path(os.environ.get("QDC_RTL_DIR", Path(__file__).resolve().parents[3] / "rtl"))
-    build_root = Path(os.environ.get("QDC_BUILD_DIR", Path(__file__).resolve().parent / "sim_build"))
+    build_root = BUILD_ROOT
     sources = [
         rtl / "qdc_pkg.sv",
         rtl / "qdc_obs_pkg.sv",
@@ -998,18 +1001,21 @@ def test_regs_unit():
         sources=sources,
         hdl_toplevel="qdc_regs_tb",
         build_dir=build_root / "regs",
-        build_args=["--assert", "-Wno-fatal", "-Wno-SYNCASYNCNET", "-Wno-UNUSEDPARAM"],
+        build_args=["--assert", "-Wno-fatal", "-Wno-SYNCASYNCNET", "-Wno-UNUSEDPARAM"]
+        + (COVERAGE_ARGS if COVERAGE else []),
         timescale=("1ns", "1ps"),
     )
     failures = []
     for pclk_ps in (10000, 3300, 1250):
+        results_xml = build_root / "regs" / f"results_pclk{pclk_ps}.xml"
         results = runner.test(
             test_module="test_regs",
             hdl_toplevel="qdc_regs_tb",
             build_dir=build_root / "regs",
             test_dir=Path(__file__).resolve().parent,
             extra_env={"QDC_PCLK_PS": str(pclk_ps), "QDC_SEED": str(SEED)},
-            results_xml=str(build_root / "regs" / f"results_pclk{pclk_ps}.xml"),
+            results_xml=str(results_xml),
+            plusargs=coverage_plusargs(results_xml),
         )
         total, failed = get_results(results)
         if failed:

@@ -1,14 +1,16 @@
 """Builds the tracker smoke harness on Verilator and runs its directed tests."""
 
-import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
 HERE = Path(__file__).resolve().parent
-REPO = HERE.parents[2]
-RTL = Path(os.environ.get("QDC_RTL_DIR", REPO / "rtl"))
-BUILD = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build")).resolve() / "unit_tracker_smoke"
+sys.path.insert(0, str(HERE.parent))
+
+from unit_bench import BUILD_ROOT, COVERAGE, COVERAGE_ARGS, RTL, coverage_plusargs  # noqa: E402
+
+BUILD = BUILD_ROOT / "unit_tracker_smoke"
 
 SOURCES = [
     RTL / "qdc_pkg.sv",
@@ -33,7 +35,8 @@ def test_tracker_smoke():
         hdl_toplevel=TOP,
         build_dir=BUILD,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique",
-                    "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"],
+                    "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"]
+        + (COVERAGE_ARGS if COVERAGE else []),
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
@@ -43,7 +46,7 @@ def test_tracker_smoke():
         build_dir=BUILD,
         results_xml=str(BUILD / "results.xml"),
         seed=1,
-        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"] + coverage_plusargs(BUILD / "results.xml"),
         extra_env={"COCOTB_REWRITE_ASSERTION_FILES": "tracker_smoke_tests.py"},
     )
     total, failed = get_results(results)
