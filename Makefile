@@ -3,7 +3,6 @@ PYTHON ?= python3
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth clean
-.PHONY: coverage-report relocate
 
 # The coverage step runs every test of `make test` with coverage on, so CI does not run the tests twice.
 ci: lint elab coverage formal mutants
@@ -48,6 +47,8 @@ coverage:
 	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) dv/test_runner.py || status=1; \
 	$(PYTHON) scripts/coverage.py || status=1; \
 	exit $$status
+
+.PHONY: coverage-report relocate
 
 # Merges and reports the coverage files of an earlier run
 coverage-report:
