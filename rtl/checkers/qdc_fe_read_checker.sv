@@ -3,25 +3,29 @@
 module qdc_fe_read_checker
   import qdc_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  enable_i,
-    input logic [  AXI_ID_W-1:0] s_axi_arid,
-    input logic [AXI_USER_W-1:0] s_axi_aruser,
-    input logic                  s_axi_arvalid,
-    input logic                  s_axi_arready,
-    input logic [  NUM_PART-1:0] rd_part_ready_o,
-    input logic                  ar_handshake,
-    input logic                  ar_take,
-    input logic                  hold_valid_q,
-    input logic [  AXI_ID_W-1:0] head_id,
-    input logic [    PART_W-1:0] head_part,
-    input logic                  head_error,
-    input logic [  NUM_PART-1:0] part_ready,
-    input logic [   RQ_HOST-1:0] free_q,
-    input logic [   RQ_HOST-1:0] alloc_onehot,
-    input logic                  rb_fe_release_valid_i,
-    input logic [  RQ_IDX_W-1:0] rb_fe_release_idx_i
+    input logic                             clk_i,
+    input logic                             rst_ni,
+    input logic                             enable_i,
+    input logic            [  AXI_ID_W-1:0] s_axi_arid,
+    input logic            [AXI_USER_W-1:0] s_axi_aruser,
+    input logic                             s_axi_arvalid,
+    input logic                             s_axi_arready,
+    input logic            [  NUM_PART-1:0] rd_part_ready_o,
+    input logic                             ar_handshake,
+    input logic                             ar_take,
+    input logic                             hold_valid_q,
+    input logic            [  AXI_ID_W-1:0] head_id,
+    input logic            [    PART_W-1:0] head_part,
+    input logic                             head_error,
+    input logic            [  NUM_PART-1:0] part_ready,
+    input logic            [   RQ_HOST-1:0] free_q,
+    input logic            [   RQ_HOST-1:0] alloc_onehot,
+    input logic                             rb_fe_release_valid_i,
+    input logic            [  RQ_IDX_W-1:0] rb_fe_release_idx_i,
+    input logic                             fe_rb_alloc_valid_o,
+    input logic            [  RQ_IDX_W-1:0] fe_rb_alloc_idx_o,
+    input logic            [           1:0] fe_rb_alloc_resp_o,
+    input qdc_rd_install_t                  fe_rq_install_o
 );
 
   // START OF CHECKS
@@ -136,6 +140,35 @@ module qdc_fe_read_checker
 
   c_read_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) ar_take && head_error);
+
+  // INDEX OWNERSHIP
+  // Indexes handed to the return buffer and not yet released, kept from the ports alone.
+  logic [RQ_HOST-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < RQ_HOST; index++) begin
+        if (rb_fe_release_valid_i && rb_fe_release_idx_i == RQ_IDX_W'(index)) begin
+          held_q[index] <= 1'b0;
+        end
+        if (fe_rb_alloc_valid_o && fe_rb_alloc_idx_o == RQ_IDX_W'(index)) begin
+          held_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_index_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !fe_rb_alloc_valid_o
+        || (fe_rb_alloc_idx_o < RQ_IDX_W'(RQ_HOST) && !held_q[fe_rb_alloc_idx_o]));
+
+  a_install_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    fe_rq_install_o.valid == (fe_rb_alloc_valid_o && fe_rb_alloc_resp_o == AXI_RESP_OKAY)
+        && (!fe_rq_install_o.valid || fe_rq_install_o.idx == fe_rb_alloc_idx_o));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

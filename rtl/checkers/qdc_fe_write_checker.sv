@@ -33,7 +33,10 @@ module qdc_fe_write_checker
     input logic [$clog2(BFIFO_DEPTH+1)-1:0] b_pending_q,
     input logic [$clog2(BFIFO_DEPTH+1)-1:0] b_stored_q,
     input logic [    $clog2(WQ_HOST+1)-1:0] free_count_q,
-    input logic [    $clog2(WQ_HOST+1)-1:0] free_base
+    input logic [    $clog2(WQ_HOST+1)-1:0] free_base,
+    input logic [             AXI_ID_W-1:0] s_axi_bid,
+    input logic                             s_axi_bvalid,
+    input logic                             s_axi_bready
 );
 
   // START OF CHECKS
@@ -165,6 +168,44 @@ module qdc_fe_write_checker
 
   a_entry_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) aw_install |-> free_base != '0);
+
+  // B ORDER
+  // IDs of accepted writes in AW order, each owed exactly one B.
+  localparam int unsigned OWED_DEPTH = 2 * BFIFO_DEPTH;
+  localparam int unsigned OWED_W = $clog2(OWED_DEPTH);
+
+  logic [OWED_DEPTH-1:0][AXI_ID_W-1:0] owed_id_q;
+  logic [    OWED_W-1:0]               owed_head_q;
+  logic [    OWED_W-1:0]               owed_tail_q;
+  logic [      OWED_W:0]               owed_count_q;
+  logic                                b_handshake;
+
+  assign b_handshake = s_axi_bvalid && s_axi_bready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_head_q  <= '0;
+      owed_tail_q  <= '0;
+      owed_count_q <= '0;
+    end else begin
+      if (aw_handshake) begin
+        owed_id_q[owed_tail_q] <= s_axi_awid;
+        owed_tail_q <= owed_tail_q + OWED_W'(1);
+      end
+      if (b_handshake) begin
+        owed_head_q <= owed_head_q + OWED_W'(1);
+      end
+      owed_count_q <= owed_count_q + (OWED_W + 1)'(aw_handshake) - (OWED_W + 1)'(b_handshake);
+    end
+  end
+
+  a_b_has_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !b_handshake || owed_count_q != '0);
+
+  a_b_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !b_handshake || s_axi_bid == owed_id_q[owed_head_q]);
 
   // COVER POINTS
   c_aw_before_w :

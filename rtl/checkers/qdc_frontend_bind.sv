@@ -60,7 +60,11 @@ bind qdc_fe_read qdc_fe_read_checker u_qdc_fe_read_checker (
     .free_q               (free_q),
     .alloc_onehot         (alloc_onehot),
     .rb_fe_release_valid_i(rb_fe_release_valid_i),
-    .rb_fe_release_idx_i  (rb_fe_release_idx_i)
+    .rb_fe_release_idx_i  (rb_fe_release_idx_i),
+    .fe_rb_alloc_valid_o  (fe_rb_alloc_valid_o),
+    .fe_rb_alloc_idx_o    (fe_rb_alloc_idx_o),
+    .fe_rb_alloc_resp_o   (fe_rb_alloc_resp_o),
+    .fe_rq_install_o      (fe_rq_install_o)
 );
 
 bind qdc_fe_write qdc_fe_write_checker u_qdc_fe_write_checker (
@@ -94,11 +98,15 @@ bind qdc_fe_write qdc_fe_write_checker u_qdc_fe_write_checker (
     .b_pending_q    (b_pending_q),
     .b_stored_q     (b_stored_q),
     .free_count_q   (free_count_q),
-    .free_base      (free_base)
+    .free_base      (free_base),
+    .s_axi_bid      (s_axi_bid),
+    .s_axi_bvalid   (s_axi_bvalid),
+    .s_axi_bready   (s_axi_bready)
 );
 
 bind qdc_part_credit qdc_part_credit_checker #(
-    .SIZE(SIZE)
+    .SIZE     (SIZE),
+    .RESERVE_W(RESERVE_W)
 ) u_qdc_part_credit_checker (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -112,33 +120,42 @@ bind qdc_part_credit qdc_part_credit_checker #(
     .part_ready_o    (part_ready_o),
     .part_open_o     (part_open_o),
     .port_ready_o    (port_ready_o),
-    .occupancy_q     (occupancy_q)
+    .occupancy_q     (occupancy_q),
+    .reserve_i       (reserve_i)
 );
 
 bind qdc_return_buffer qdc_return_buffer_checker #(
     .ENTRIES   (ENTRIES),
     .SKID_DEPTH(SKID_DEPTH)
 ) u_qdc_return_buffer_checker (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
-    .fe_rb_alloc_valid_i(fe_rb_alloc_valid_i),
-    .fe_rb_alloc_idx_i  (fe_rb_alloc_idx_i),
-    .dec_host           (dec_host),
-    .dec_out_i          (dec_out_i),
-    .fwd_accept         (fwd_accept),
-    .wq_rb_fwd_i        (wq_rb_fwd_i),
-    .rb_wq_fwd_ready_o  (rb_wq_fwd_ready_o),
-    .rq_rb_cpl_i        (rq_rb_cpl_i),
-    .live_q             (live_q),
-    .done_q             (done_q),
-    .taken_q            (taken_q),
-    .id_q               (id_q),
-    .take               (take),
-    .grant_idx          (grant_idx),
-    .grant              (grant),
-    .read_valid_q       (read_valid_q),
-    .skid_valid_q       (skid_valid_q),
-    .skid_idx_q         (skid_idx_q),
-    .skid_pop           (skid_pop),
-    .in_flight_q        (in_flight_q)
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .fe_rb_alloc_valid_i  (fe_rb_alloc_valid_i),
+    .fe_rb_alloc_idx_i    (fe_rb_alloc_idx_i),
+    .fe_rb_alloc_id_i     (fe_rb_alloc_id_i),
+    .fe_rb_alloc_resp_i   (fe_rb_alloc_resp_i),
+    .dec_host             (dec_host),
+    .dec_out_i            (dec_out_i),
+    .fwd_accept           (fwd_accept),
+    .wq_rb_fwd_i          (wq_rb_fwd_i),
+    .rb_wq_fwd_ready_o    (rb_wq_fwd_ready_o),
+    .rq_rb_cpl_i          (rq_rb_cpl_i),
+    .live_q               (live_q),
+    .done_q               (done_q),
+    .taken_q              (taken_q),
+    .id_q                 (id_q),
+    .take                 (take),
+    .grant_idx            (grant_idx),
+    .grant                (grant),
+    .read_valid_q         (read_valid_q),
+    .skid_valid_q         (skid_valid_q),
+    .skid_idx_q           (skid_idx_q),
+    .skid_pop             (skid_pop),
+    .in_flight_q          (in_flight_q),
+    .s_axi_rvalid         (s_axi_rvalid),
+    .s_axi_rready         (s_axi_rready),
+    .s_axi_rlast          (s_axi_rlast),
+    .s_axi_rid            (s_axi_rid),
+    .rb_fe_release_valid_o(rb_fe_release_valid_o),
+    .rb_fe_release_idx_o  (rb_fe_release_idx_o)
 );

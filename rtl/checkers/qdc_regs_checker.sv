@@ -13,6 +13,11 @@ module qdc_regs_checker
     input logic [  APB_DATA_W-1:0] pwdata_i,
     input logic [APB_DATA_W/8-1:0] pstrb_i,
     input logic                    pready_o,
+    input logic                    pslverr_o,
+    input logic                    start,
+    input logic                    apb_regs_write,
+    input logic [  APB_ADDR_W-1:0] apb_regs_addr,
+    input logic [  APB_DATA_W-1:0] apb_regs_wdata,
     input logic                    req_sync,
     input logic                    alive_sync,
     input logic                    access,
@@ -102,6 +107,60 @@ module qdc_regs_checker
       alive_sync && !regs_apb_need_low_q && !req_sync
   ));
 
+
+  // REQUEST TAGS
+  // Every handed request gets a new tag, held like its fields until the next start. An
+  // APB reset abandons a transfer, but a request already handed over may still complete
+  // in the core, so accesses are matched to requests by tag rather than to transfers.
+  logic [           1:0] request_tag_q;
+  logic                  request_write_q;
+  logic [APB_ADDR_W-1:0] request_addr_q;
+  logic [APB_DATA_W-1:0] request_wdata_q;
+  logic                  accessed_q;
+  logic [           1:0] access_tag_q;
+
+  always_ff @(posedge pclk_i) begin
+    if (start) begin
+      request_tag_q   <= request_tag_q + 2'd1;
+      request_write_q <= pwrite_i;
+      request_addr_q  <= paddr_i;
+      request_wdata_q <= pwdata_i;
+    end
+  end
+
+  // Cleared only until the first core reset ends, because a later core reset may fall
+  // between an access and its response.
+  logic core_started;
+
+  initial core_started = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (core_checks_on && rst_ni) begin
+      core_started <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!core_started) begin
+      accessed_q <= 1'b0;
+    end else if (access) begin
+      accessed_q   <= 1'b1;
+      access_tag_q <= request_tag_q;
+    end
+  end
+
+  a_access_not_replayed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
+    !access || !accessed_q || access_tag_q != request_tag_q);
+
+  a_access_fields_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
+    !access || (apb_regs_write == request_write_q && apb_regs_addr == request_addr_q
+                && apb_regs_wdata == request_wdata_q));
+
+  a_okay_after_access :
+  assert property (@(posedge pclk_i) disable iff (!prst_sync_n || !apb_checks_on)
+    !(pready_o && !pslverr_o) || (accessed_q && access_tag_q == request_tag_q));
 
   // DECODE
   a_banks_disjoint :

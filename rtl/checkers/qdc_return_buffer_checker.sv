@@ -10,6 +10,8 @@ module qdc_return_buffer_checker
     input logic                                                  rst_ni,
     input logic                                                  fe_rb_alloc_valid_i,
     input logic         [            RQ_IDX_W-1:0]               fe_rb_alloc_idx_i,
+    input logic         [            AXI_ID_W-1:0]               fe_rb_alloc_id_i,
+    input logic         [                     1:0]               fe_rb_alloc_resp_i,
     input logic                                                  dec_host,
     input qdc_dec_out_t                                          dec_out_i,
     input logic                                                  fwd_accept,
@@ -27,7 +29,13 @@ module qdc_return_buffer_checker
     input logic         [          SKID_DEPTH-1:0]               skid_valid_q,
     input logic         [          SKID_DEPTH-1:0][RQ_IDX_W-1:0] skid_idx_q,
     input logic                                                  skid_pop,
-    input logic         [$clog2(SKID_DEPTH+1)-1:0]               in_flight_q
+    input logic         [$clog2(SKID_DEPTH+1)-1:0]               in_flight_q,
+    input logic                                                  s_axi_rvalid,
+    input logic                                                  s_axi_rready,
+    input logic                                                  s_axi_rlast,
+    input logic         [            AXI_ID_W-1:0]               s_axi_rid,
+    input logic                                                  rb_fe_release_valid_o,
+    input logic         [            RQ_IDX_W-1:0]               rb_fe_release_idx_o
 );
 
   // START OF CHECKS
@@ -134,6 +142,68 @@ module qdc_return_buffer_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) in_flight_q <= ($clog2(
       SKID_DEPTH + 1
   ))'(SKID_DEPTH));
+
+  // RELEASE
+  // Shadow entries kept from the ports alone: allocated until released, completed by
+  // an error response at allocation or by one completion.
+  logic [ ENTRIES-1:0]               held_q;
+  logic [ ENTRIES-1:0]               finished_q;
+  logic [ ENTRIES-1:0][AXI_ID_W-1:0] held_id_q;
+  logic                              last_beat_q;
+  logic [AXI_ID_W-1:0]               last_beat_id_q;
+  logic                              release_in_id_order;
+  logic                              release_matches_beat;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      finished_q <= '0;
+      last_beat_q <= 1'b0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (rb_fe_release_valid_o && rb_fe_release_idx_o == RQ_IDX_W'(entry)) begin
+          held_q[entry] <= 1'b0;
+        end
+        if ((dec_host && dec_out_i.tag.idx == RQ_IDX_W'(entry))
+            || (fwd_accept && wq_rb_fwd_i.idx == RQ_IDX_W'(entry))
+            || (rq_rb_cpl_i.valid && rq_rb_cpl_i.idx == RQ_IDX_W'(entry))) begin
+          finished_q[entry] <= 1'b1;
+        end
+        if (fe_rb_alloc_valid_i && fe_rb_alloc_idx_i == RQ_IDX_W'(entry)) begin
+          held_q[entry] <= 1'b1;
+          finished_q[entry] <= fe_rb_alloc_resp_i != AXI_RESP_OKAY;
+          held_id_q[entry] <= fe_rb_alloc_id_i;
+        end
+      end
+      last_beat_q <= s_axi_rvalid && s_axi_rready && s_axi_rlast;
+      last_beat_id_q <= s_axi_rid;
+    end
+  end
+
+  always_comb begin
+    release_in_id_order = 1'b1;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (held_q[entry] && RQ_IDX_W'(entry) != rb_fe_release_idx_o
+          && held_id_q[entry] == held_id_q[rb_fe_release_idx_o]
+          && seq_q[entry] < seq_q[rb_fe_release_idx_o]) begin
+        release_in_id_order = 1'b0;
+      end
+    end
+    release_matches_beat = rb_fe_release_valid_o == last_beat_q
+        && (!last_beat_q || last_beat_id_q == held_id_q[rb_fe_release_idx_o]);
+  end
+
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !rb_fe_release_valid_o
+        || (held_q[rb_fe_release_idx_o] && finished_q[rb_fe_release_idx_o]));
+
+  a_release_in_id_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !rb_fe_release_valid_o || release_in_id_order);
+
+  a_release_matches_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) release_matches_beat);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
