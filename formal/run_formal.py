@@ -3,6 +3,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -74,24 +75,25 @@ def run_one(sby, task, mode, depth, timeout):
     if workdir.exists():
         shutil.rmtree(workdir)
     start = time.monotonic()
+    # sby runs in a session of its own, so a time-out also ends its solvers.
     try:
-        proc = subprocess.run(
+        proc = subprocess.Popen(
             ["sby", "-f", "-d", str(workdir), str(sby), task],
             cwd=FORMAL,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
             text=True,
-            timeout=timeout,
+            start_new_session=True,
         )
-        output = proc.stdout
-        timed_out = False
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        timed_out = True
     except FileNotFoundError:
         return task, "error", "sby is not on PATH", 0.0
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+        timed_out = False
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
+        timed_out = True
     elapsed = time.monotonic() - start
     (BUILD / f"{sby.stem}_{task}.log").write_text(output)
 
