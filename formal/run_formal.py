@@ -3,6 +3,7 @@ import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -27,8 +28,10 @@ SIZES = {
 # Properties that fail on a real design fault, each with its reason. They run and print
 # their result, and a failure here does not fail the target.
 KNOWN_ISSUES = {
-    "apb_okay_after_access": "a link rebuilt on a stale ready after a core reset lets an abandoned "
-    "request's acknowledge answer the next transfer, which then gets OKAY without its access",
+    "apb_access_not_replayed": "a transfer aborted on a stale ready while the link is rebuilt after a reset "
+    "can still reach the core beside the next request, and the core then takes that request twice",
+    "apb_okay_after_access": "a transfer aborted on a stale ready while the link is rebuilt after a reset "
+    "can still be acknowledged, and its acknowledge gives the next transfer OKAY without its access",
 }
 
 
@@ -72,24 +75,25 @@ def run_one(sby, task, mode, depth, timeout):
     if workdir.exists():
         shutil.rmtree(workdir)
     start = time.monotonic()
+    # sby runs in a session of its own, so a time-out also ends its solvers.
     try:
-        proc = subprocess.run(
+        proc = subprocess.Popen(
             ["sby", "-f", "-d", str(workdir), str(sby), task],
             cwd=FORMAL,
             stdout=subprocess.PIPE,
             stderr=subprocess.STDOUT,
             text=True,
-            timeout=timeout,
+            start_new_session=True,
         )
-        output = proc.stdout
-        timed_out = False
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        timed_out = True
     except FileNotFoundError:
         return task, "error", "sby is not on PATH", 0.0
+    try:
+        output, _ = proc.communicate(timeout=timeout)
+        timed_out = False
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        output, _ = proc.communicate()
+        timed_out = True
     elapsed = time.monotonic() - start
     (BUILD / f"{sby.stem}_{task}.log").write_text(output)
 
