@@ -69,8 +69,7 @@ def listed_reads(env, part, lines):
 async def drain_within(env, limit):
     """Stops the streams and waits until every presented request has completed, with an absolute watchdog."""
     for stream in env.stream_map.values():
-        if stream.pending is not None:
-            stream.pending = None
+        stream.pending = None
     env.stream_map.clear()
     start = env.cycle
     while env.presented_ar or env.presented_aw or env.tlm.outstanding():
