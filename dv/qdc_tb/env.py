@@ -869,8 +869,11 @@ async def lean_bring_up(dut, config, extra_writes=()):
     env = TopEnv(dut, config)
     dut.rst_ni.value = 0
     dut.prst_ni.value = 0
-    cocotb.start_soon(Clock(dut.clk, CLK_PERIOD_PS, unit="ps").start(start_high=False))
-    cocotb.start_soon(Clock(dut.pclk, PCLK_PERIOD_PS, unit="ps").start(start_high=False))
+    Clock(dut.clk, CLK_PERIOD_PS, unit="ps").start(start_high=False)
+
+    # Every pclk edge costs a model evaluation, so a long run with no APB access can stop this clock.
+    env.pclk_clock = Clock(dut.pclk, PCLK_PERIOD_PS, unit="ps")
+    env.pclk_clock.start(start_high=False)
     dut.phy_ready.value = 1
     dut.phy_rddata_valid.value = 0
     dut.phy_rddata.value = 0

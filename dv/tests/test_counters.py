@@ -387,7 +387,10 @@ async def test_max_read_latency_saturates(dut):
     await edge()
 
     # Nothing happens at the ports while RREADY is low, so the hold runs without the testbench waking each cycle
+    # and without the APB clock
+    env.pclk_clock.stop()
     await Timer((MAX_RD_LAT_LIMIT + 200) * CLK_PERIOD_PS, unit="ps")
+    env.pclk_clock.start(start_high=False)
     await edge()
     assert int(dut.s_axi_rvalid.value), "no R beat waiting with RREADY low"
     dut.s_axi_rready.value = 1

@@ -852,7 +852,9 @@ async def test_ecc_ce_count_saturates(dut):
         state["cycle"] += 8
 
     # A few hundred past saturation, so that a count that wrapped would show
+    env.pclk_clock.stop()
     await run(COUNT_MAX + 200, 4 * COUNT_MAX)
+    env.pclk_clock.start(start_high=False)
     cocotb.log.info("%d corrected reads in %d cycles, irq high after %s bursts", state["returned"], state["cycle"],
                     state["irq_at"])
     assert responder.bursts == state["returned"]
