@@ -12,7 +12,8 @@ Models
   specification, the refresh deadline and the command-bus occupancy, and it raises on the first violation with the
   rule's name. It stores bursts per device, returns read bursts at the exact due cycle, and can corrupt a chosen
   device or delay and drop a burst. It keeps its own copy of every bank's row-hammer table and checks the refresh
-  bounds per rank or bank set and the row-hammer rule between mitigations.
+  bounds per rank or bank set and the row-hammer rule between mitigations. Other checkers follow its RDs and WRs
+  as observers.
 - ``dv/qdc_tb/part_model.py`` turns the command trace into DRAM time per partition (a column command to the
   owner of its line, an ACT to the first column command on its row, a PRE to the next ACT of its bank), and holds
   the window, floor, ceiling, ACT-limit and weighted-share rules.
@@ -21,6 +22,11 @@ Models
 - ``dv/qdc_tb/ecc_ref.py`` builds expected bursts and is cross-checked with galois.
 - ``dv/qdc_tb/test_models.py`` checks the models themselves, with a planted violation of every rule the device
   model checks.
+- ``dv/qdc_tb/env.py`` presents queued requests the way the mesh does. A request goes out only in a cycle whose
+  own partition ready bit is set, so every set bit it meets is a promise the controller must keep.
+- Runs of 65,000 cycles and more (``test_ecc_ce_count_saturates``, ``test_max_read_latency_saturates``) use a
+  lean bring-up without the device model. A responder answers every RD with one fixed burst at its due cycle, and
+  the APB clock is stopped while no register access is due, because each of its edges costs a model evaluation.
 
 Top-level tests
 ---------------
