@@ -48,9 +48,9 @@ bresp, rresp                                    2     OKAY, SLVERR or DECERR
 valid and ready of each channel                 1
 =============================================== ===== ===================================================
 
-ARREADY, AWREADY and WREADY are driven from flops, so no path runs from an input port to them. They are low while
-the core is in reset and until STATUS.INIT_DONE is set after CTRL.ENABLE, and they fall in the cycle after
-CTRL.ENABLE is cleared in the core.
+ARREADY, AWREADY and WREADY are driven from flops, gated only by the core's copy of CTRL.ENABLE, so no path runs
+from an input port to them. They are low while the core is in reset, until STATUS.INIT_DONE is set after
+CTRL.ENABLE, and while ENABLE is clear (see Enable and bring-up).
 
 Partition ready outputs
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -257,8 +257,8 @@ fatal PHY error                                 STATUS.PHY_FATAL set until core 
                                                 not set INT_STATUS.POISONED_FILL.
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
-CTRL.ENABLE is set, CL or CWL out of range,
-SCHED_WM field out of range
+CTRL.ENABLE or STATUS.INIT_DONE is set, CL or
+CWL out of range, SCHED_WM field out of range
 APB access while the core is in reset           PSLVERR
 =============================================== =========================================================
 
@@ -317,7 +317,7 @@ offset     name              access fields
 0x400+64p  PERF[p][c]        RO     counter c of partition p, low half at +8c, high half at +8c+4
 ========== ================= ====== ===============================================================
 
-RW* registers take writes only while CTRL.ENABLE is low. CL must lie in 32 to 80 and CWL in 32 to 72.
+RW* registers take writes only while CTRL.ENABLE and STATUS.INIT_DONE are both low. CL must lie in 32 to 80 and CWL in 32 to 72.
 
 A SCHED_WM write is legal only when WM_HIGH lies in 1 to 63 (the write side's host entries), WM_LOW is below
 WM_HIGH and MIN_WR_BATCH is at most WM_HIGH - WM_LOW, the longest batch the watermarks allow. A larger WM_HIGH
@@ -502,7 +502,7 @@ mitigations.
 The resulting rule, checked by the device model, is that between two mitigations of a bank, and before its first,
 no row of the bank receives more than RH_THRESHOLD ACTs. It holds for any access pattern provided tRC is longer than
 the tracker latency, 48 DRAM clocks. RH_THRESHOLD must lie in 2 to 16,383, and a write outside gives PSLVERR.
-RH_CFG, like the timing registers, takes writes only while CTRL.ENABLE is low. A threshold of 1 is refused because
+RH_CFG, like the timing registers, takes writes only while CTRL.ENABLE and STATUS.INIT_DONE are low. A threshold of 1 is refused because
 the ACT that opens a row would then make its bank pending before the row's column command could issue, and no
 request to the bank would ever complete.
 
@@ -647,7 +647,33 @@ Enable and bring-up
 After reset, firmware writes the timing registers, the address map and the partition configuration, and then sets
 CTRL.ENABLE. No AXI request is accepted while CTRL.ENABLE is low. After ENABLE is set the controller waits tRC, sends
 PREab to each rank, sets STATUS.INIT_DONE and starts taking requests. One refresh is owed on each rank from that
-point. Clearing CTRL.ENABLE under traffic is not supported.
+point. Clearing ENABLE before INIT_DONE is set abandons the bring-up, and it starts again with the tRC wait when
+ENABLE is next set.
+
+STATUS.INIT_DONE stays set from then on until a core reset. Refresh, row-hammer tracking and RFM, accounting
+windows and idle-timeout precharges keep running whatever ENABLE is, so the refresh rule of Refresh and row hammer
+holds from t0 of the first bring-up without a break. For the same reason the RW* registers (timing, address map and
+RH_CFG) refuse writes once INIT_DONE is set, and REF_SAME_BANK and RFM_ALL_BANK keep the values sampled at the first
+bring-up until a core reset.
+
+Clearing CTRL.ENABLE under traffic stops new requests, and everything already accepted completes:
+
+- ARREADY, AWREADY, WREADY, ``rd_part_ready`` and ``wr_part_ready`` are low in every cycle in which the core's copy
+  of ENABLE is low. The core's copy changes before the APB write that clears ENABLE completes, so the ready outputs
+  are already low when that write's PREADY is seen.
+- A write that is half accepted still gets its partner. If its AW was accepted alone, WREADY stays high until its
+  first W beat is accepted, and an error write's remaining W beats are accepted as usual. If its first W beat was
+  accepted alone, AWREADY stays high until its AW is accepted. No other request is accepted.
+- A request held at the head of its channel takes its entry when its partition has room, as usual. Every accepted
+  read returns its R beats and every accepted write reaches the DRAM and gives its B response.
+- Patrol scrub requests no new scrub read while ENABLE is low. A scrub read already requested completes, together
+  with its write-back.
+- Once all of this has completed, the only commands are refreshes, RFMs and the precharges that go with them or with
+  the idle timeout.
+
+Setting ENABLE again resumes service at once. The bring-up does not repeat. No PREab is sent, INIT_DONE stays set,
+and the ready outputs and partition ready bits follow their usual rules from the first cycle in which the core's copy
+of ENABLE is high, so a request presented in that cycle can be accepted.
 
 Resets
 ------
