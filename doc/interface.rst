@@ -622,10 +622,23 @@ result was decoded, or after its write-back was installed when it has one, so IN
 Writing SCRUB_POS sets the line of the next scrub read and leaves one already requested to complete. SCRUB_POS and
 SCRUB_PASSES reset to zero.
 
-A scrub read has no partition. It is never charged, counted or held by a partition's limits, and it has the lowest
-priority: its column command is picked only in a cycle in which no host read or fill can be picked, and its ACT or
-PRE only when no request of a partition has a row command to pick. Under saturating traffic the walk can therefore
-stop. In every other way a scrub read is a read. It goes through the address map and waits for refresh, row-hammer
+Scrub is a requester of its own, beside the 16 partitions. It owns the scrub read, the write-back in write-queue
+entry 63 and the fill of entry 63, and none of them belongs to a partition. They are never charged or counted, no
+partition's cap, ACT limit or reserve holds them, and refresh does not count them as queued or urgent work when it
+decides to postpone or pull in. They are scheduled as follows:
+
+- Scrub has the lowest priority. Its column command is picked only in a cycle in which no request of a partition
+  that is not capped has a column command to pick, and its ACT or PRE only when no request of a partition that is
+  neither capped nor ACT-limited has a row command to pick. Under saturating traffic the walk can therefore stop.
+- Of its own requests, the write-back goes first, then the fill of entry 63, then the next scrub read.
+- A scrub RD goes only in read mode and the write-back WR only in write mode. The fill of entry 63 goes in either,
+  like every fill. The write-back counts as a pending write, so a write batch can start for it when no read can be
+  served.
+- Its requests count in the row-hit rules of Scheduling. The idle timeout does not close a row that one of them
+  will hit, and another request's RD or WR to that row carries no auto-precharge. A scrub RD or WR itself carries
+  auto-precharge under the same rule as any other.
+
+In every other way a scrub read is a read. It goes through the address map and waits for refresh, row-hammer
 mitigation and every timing rule.
 
 The result of a scrub read is logged with SOURCE 2 and counted like any read, and an uncorrectable one raises
@@ -634,7 +647,8 @@ an all-zero byte mask, which the controller installs in write-queue entry 63 in 
 Under the queue rules it merges into a mergeable entry of the line if there is one, since that entry's own fill
 rewrites the line corrected, and otherwise entry 63 takes it. Like any partial write, entry 63 is filled and then
 written, and host writes to the line merge into it meanwhile, so the WR carries the corrected line under every host
-byte written since. A host write is therefore never overwritten by old data. The fill of entry 63 is logged with
+byte written since. A host write is therefore never overwritten by old data, and one merged into entry 63 is
+written with the write-back, at the priority of scrub. The fill of entry 63 is logged with
 SOURCE 2 as well, so a scrubbed single-device error normally adds two to ECC_CE_COUNT. If that fill is
 uncorrectable, entry 63 is written poisoned like any fill and INT_STATUS.POISONED_FILL is set.
 
