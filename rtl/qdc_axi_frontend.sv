@@ -62,10 +62,15 @@ module qdc_axi_frontend
 );
 
   // ENABLE AND CONFIGURATION
+  // Once bring-up is done the hold registers and credit keep running with CTRL.ENABLE
+  // low, so requests already accepted still take their entries. The register bit
+  // only gates the ready outputs.
   logic                         enable;
+  logic                         accept;
   qdc_part_cfg_t [NUM_PART-1:0] part_cfg;
 
-  assign enable = cfg_i.enable && ref_sched_init_done_i;
+  assign enable = ref_sched_init_done_i;
+  assign accept = cfg_i.enable;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PART; part++) begin
@@ -88,6 +93,7 @@ module qdc_axi_frontend
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .enable_i             (enable),
+      .accept_i             (accept),
       .phy_fatal_i          (phy_fatal_i),
       .map_cfg_i            (cfg_i.map),
       .part_cfg_i           (part_cfg),
@@ -119,6 +125,7 @@ module qdc_axi_frontend
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .enable_i             (enable),
+      .accept_i             (accept),
       .phy_fatal_i          (phy_fatal_i),
       .map_cfg_i            (cfg_i.map),
       .part_cfg_i           (part_cfg),

@@ -298,6 +298,16 @@ module qdc_ddrc
     .wq_regs_poisoned_fill_o   (wq_regs_poisoned_fill)
   );
 
+  // DRAM-SIDE ENABLE
+  // Past bring-up the DRAM side runs whatever CTRL.ENABLE is, so accepted requests drain
+  // and refresh keeps its schedule. Only the front end and scrub see the register bit.
+  qdc_cfg_t cfg_core;
+
+  always_comb begin
+    cfg_core = cfg;
+    cfg_core.enable = cfg.enable || ref_sched_init_done;
+  end
+
   // SCHEDULER
   logic [NUM_BANK-1:0] ref_sched_block;
   logic [NUM_BANK-1:0] sched_bank_block;
@@ -305,7 +315,7 @@ module qdc_ddrc
   qdc_scheduler u_scheduler (
     .clk_i                     (clk),
     .rst_ni                    (rst_core_n),
-    .cfg_i                     (cfg),
+    .cfg_i                     (cfg_core),
     .part_order_i              (part_order),
     .rq_sched_entry_i          (rq_sched_entry),
     .rq_sched_older_same_part_i(rq_sched_older_same_part),
@@ -327,7 +337,7 @@ module qdc_ddrc
   qdc_timing_checker u_timing_checker (
     .clk_i           (clk),
     .rst_ni          (rst_core_n),
-    .cfg_i           (cfg),
+    .cfg_i           (cfg_core),
     .phy_ready_i     (phy_ready),
     .phy_fatal_i     (phy_fatal),
     .sched_col_pick_i(sched_col_pick),
@@ -343,7 +353,7 @@ module qdc_ddrc
   qdc_rh_tracker u_rh_tracker (
     .clk_i               (clk),
     .rst_ni              (rst_core_n),
-    .cfg_i               (cfg),
+    .cfg_i               (cfg_core),
     .tc_issue_i          (tc_issue),
     .rh_ref_rfm_pending_o(rh_ref_rfm_pending)
   );
@@ -355,7 +365,7 @@ module qdc_ddrc
   qdc_refresh u_refresh (
     .clk_i                (clk),
     .rst_ni               (rst_core_n),
-    .cfg_i                (cfg),
+    .cfg_i                (cfg_core),
     .tc_issue_i           (tc_issue),
     .rq_sched_entry_i     (rq_sched_entry),
     .wq_sched_entry_i     (wq_sched_entry),
@@ -439,6 +449,7 @@ module qdc_ddrc
     .rst_ni               (rst_core_n),
     .map_cfg_i            (cfg.map),
     .regs_scrub_cfg_i     (regs_scrub_cfg),
+    .regs_scrub_ctrl_enable_i(cfg.enable),
     .ref_scrub_init_done_i(ref_sched_init_done),
     .phy_fatal_i          (phy_fatal),
     .dec_out_i            (dec_out),

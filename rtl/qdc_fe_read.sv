@@ -5,6 +5,7 @@ module qdc_fe_read
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             enable_i,
+    input  logic                             accept_i,
     input  logic                             phy_fatal_i,
     input  qdc_map_cfg_t                     map_cfg_i,
     input  qdc_part_cfg_t   [  NUM_PART-1:0] part_cfg_i,
@@ -74,6 +75,7 @@ module qdc_fe_read
 
   logic           [NUM_PART-1:0]                part_ready;
   logic           [NUM_PART-1:0]                part_open;  // cap and ACT limit aside
+  logic           [NUM_PART-1:0]                port_ready;
   logic           [NUM_PART-1:0]                dram_capped;
   logic           [NUM_PART-1:0]                dram_act_limited;
   logic           [NUM_PART-1:0][RESERVE_W-1:0] reserve;
@@ -116,8 +118,8 @@ module qdc_fe_read
   // its index and credit waits in the hold register, and ARREADY stays low until it
   // has left. An error read needs no DRAM, so a capped or ACT-limited partition may
   // still take one from its reserve or the pool.
-  assign s_axi_arready = arready_q;
-  assign ar_handshake = s_axi_arvalid && arready_q;
+  assign s_axi_arready = arready_q && accept_i;
+  assign ar_handshake = s_axi_arvalid && s_axi_arready;
   assign head_valid = hold_valid_q || ar_handshake;
   assign head = hold_valid_q ? hold_q : ar_live;
   assign ar_take = head_valid && (head.error ? part_open[head.part] : part_ready[head.part]);
@@ -224,8 +226,10 @@ module qdc_fe_read
       .port_any_next_i (1'b0),
       .part_ready_o    (part_ready),
       .part_open_o     (part_open),
-      .port_ready_o    (rd_part_ready_o)
+      .port_ready_o    (port_ready)
   );
+
+  assign rd_part_ready_o = port_ready & {NUM_PART{accept_i}};
 
   // DECODE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,6 +5,7 @@ module qdc_fe_write
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             enable_i,
+    input  logic                             accept_i,
     input  logic                             phy_fatal_i,
     input  qdc_map_cfg_t                     map_cfg_i,
     input  qdc_part_cfg_t   [  NUM_PART-1:0] part_cfg_i,
@@ -121,10 +122,12 @@ module qdc_fe_write
   logic                         drain_q;
   logic                         drain_d;
 
-  assign s_axi_awready = awready_q;
-  assign s_axi_wready = wready_q;
-  assign aw_handshake = s_axi_awvalid && awready_q;
-  assign w_handshake = s_axi_wvalid && wready_q;
+  // With CTRL.ENABLE low a channel stays ready only for the partner of a write that
+  // is already half accepted, or for the rest of an error burst.
+  assign s_axi_awready = awready_q && (accept_i || w_hold_valid_q);
+  assign s_axi_wready = wready_q && (accept_i || aw_hold_valid_q || drain_q);
+  assign aw_handshake = s_axi_awvalid && s_axi_awready;
+  assign w_handshake = s_axi_wvalid && s_axi_wready;
   assign w_first = w_handshake && !drain_q;
 
   assign aw_present = aw_hold_valid_q || aw_handshake;
@@ -352,6 +355,7 @@ module qdc_fe_write
   // PARTITION CREDIT
   logic [NUM_PART-1:0][RESERVE_W-1:0] reserve;
   logic                               room_next;
+  logic [NUM_PART-1:0]                port_ready;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PART; part++) begin
@@ -380,8 +384,10 @@ module qdc_fe_write
       .port_any_next_i (phy_fatal_i && aux_ready_d),
       .part_ready_o    (part_ready),
       .part_open_o     (part_open),
-      .port_ready_o    (wr_part_ready_o)
+      .port_ready_o    (port_ready)
   );
+
+  assign wr_part_ready_o = port_ready & {NUM_PART{accept_i}};
 
   // After a fatal PHY error every write bypasses the queue, so the port bits need
   // only a B slot.

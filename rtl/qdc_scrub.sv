@@ -7,6 +7,7 @@ module qdc_scrub
     input  logic              rst_ni,
     input  qdc_map_cfg_t      map_cfg_i,
     input  qdc_scrub_cfg_t    regs_scrub_cfg_i,
+    input  logic              regs_scrub_ctrl_enable_i,
     input  logic              ref_scrub_init_done_i,
     input  logic              phy_fatal_i,
     // Only scrub results are taken, and the corrected data is not needed.
@@ -77,7 +78,7 @@ module qdc_scrub
   logic done;
 
   assign start = (state_q == ST_WAIT) && (timer_q == '0) && regs_scrub_cfg_i.enable
-      && ref_scrub_init_done_i && !phy_fatal_i;
+      && regs_scrub_ctrl_enable_i && ref_scrub_init_done_i && !phy_fatal_i;
   assign wrap = pos_carry_q || |(pos_q & capacity_mask_q);
   assign line = wrap ? '0 : pos_q;
   assign result = (state_q == ST_CHECK) && dec_out_i.valid && (dec_out_i.tag.kind == RTAG_SCRUB);

@@ -7,6 +7,7 @@ module qdc_axi_frontend_checker
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             enable,
+    input logic                             accept,
     input logic                             phy_fatal_i,
     input logic            [  AXI_ID_W-1:0] s_axi_awid,
     input logic            [AXI_ADDR_W-1:0] s_axi_awaddr,
@@ -110,6 +111,10 @@ module qdc_axi_frontend_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !enable |=> !s_axi_arready && !s_axi_awready && !s_axi_wready
         && rd_part_ready_o == '0 && wr_part_ready_o == '0);
+
+  a_no_read_when_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !accept |-> !s_axi_arready && rd_part_ready_o == '0 && wr_part_ready_o == '0);
 
   // READY-BIT PROMISE
   a_rd_promise :

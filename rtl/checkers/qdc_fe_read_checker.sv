@@ -6,6 +6,7 @@ module qdc_fe_read_checker
     input logic                  clk_i,
     input logic                  rst_ni,
     input logic                  enable_i,
+    input logic                  accept_i,
     input logic [  AXI_ID_W-1:0] s_axi_arid,
     input logic [AXI_USER_W-1:0] s_axi_aruser,
     input logic                  s_axi_arvalid,
@@ -61,6 +62,10 @@ module qdc_fe_read_checker
   a_ready_needs_enable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !enable_i |=> !s_axi_arready && rd_part_ready_o == '0);
+
+  a_ready_needs_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !accept_i |-> !s_axi_arready && rd_part_ready_o == '0);
 
   // HOLD REGISTER
   // A shadow of the request taken at the port and not yet taken from the head. At

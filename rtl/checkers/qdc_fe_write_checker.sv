@@ -6,6 +6,7 @@ module qdc_fe_write_checker
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             enable_i,
+    input logic                             accept_i,
     input logic                             phy_fatal_i,
     input logic [             AXI_ID_W-1:0] s_axi_awid,
     input logic [           AXI_USER_W-1:0] s_axi_awuser,
@@ -70,6 +71,14 @@ module qdc_fe_write_checker
   a_ready_needs_enable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !enable_i |=> !s_axi_awready && !s_axi_wready && wr_part_ready_o == '0);
+
+  // With CTRL.ENABLE low only the partner of a half-accepted write or the rest of an
+  // error burst may be taken.
+  a_ready_needs_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !accept_i |-> wr_part_ready_o == '0
+        && (!s_axi_awready || (w_hold_valid_q && !aw_hold_valid_q))
+        && (!s_axi_wready || (aw_hold_valid_q && !w_hold_valid_q) || drain_q));
 
   // HOLD REGISTERS
   // Shadows of the AW and the first W beat taken at the ports and not yet taken as a

@@ -8,6 +8,7 @@ module qdc_scrub_checker
     input logic                                clk_i,
     input logic                                rst_ni,
     input qdc_scrub_cfg_t                      regs_scrub_cfg_i,
+    input logic                                regs_scrub_ctrl_enable_i,
     input logic                                ref_scrub_init_done_i,
     input logic                                phy_fatal_i,
     input logic                                scrub_rq_valid_o,
@@ -54,7 +55,8 @@ module qdc_scrub_checker
 
   a_start_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    start |-> regs_scrub_cfg_i.enable && ref_scrub_init_done_i && !phy_fatal_i);
+    start |-> regs_scrub_cfg_i.enable && regs_scrub_ctrl_enable_i && ref_scrub_init_done_i
+        && !phy_fatal_i);
 
   // HANDSHAKES
   a_rq_accept_valid :
