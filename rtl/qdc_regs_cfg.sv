@@ -75,9 +75,10 @@ module qdc_regs_cfg
       REG_CTRL: ;
       REG_STATUS, REG_VERSION: read_only = 1'b1;
       REG_TIM_ACT, REG_TIM_CAS, REG_TIM_CCD, REG_TIM_TURN, REG_TIM_MISC, REG_TIM_RFC, REG_TIM_REFI:
-      locked = cfg_q.enable;
-      REG_ADDR_MAP, REG_HASH_BG01, REG_HASH_BG2_BA0, REG_HASH_BA1_RANK: locked = cfg_q.enable;
-      REG_RH_CFG: locked = cfg_q.enable;
+      locked = cfg_q.enable || init_done_i;
+      REG_ADDR_MAP, REG_HASH_BG01, REG_HASH_BG2_BA0, REG_HASH_BA1_RANK:
+      locked = cfg_q.enable || init_done_i;
+      REG_RH_CFG: locked = cfg_q.enable || init_done_i;
       REG_SCHED_WM, REG_SCHED_PAGE, REG_REF_CFG: ;
       REG_ACCT_WINDOW, REG_ACCT_ACT_WINDOW, REG_ACCT_COST, REG_PART_COMMIT: ;
       default: hit_o = is_part_cfg;

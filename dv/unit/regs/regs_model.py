@@ -20,7 +20,7 @@ class Field:
 class Register:
     name: str
     offset: int
-    access: str  # RW, RWL (locked while enabled), RO, W1C, STAGED, COMMIT, WO (reads zero)
+    access: str  # RW, RWL (locked while enabled or after bring-up), RO, W1C, STAGED, COMMIT, WO (reads zero)
     fields: list[Field] = field(default_factory=list)
 
     @property
@@ -434,7 +434,7 @@ class RegModel:
         if reg.name == "SCHED_WM" and not sched_wm_legal(data):
             return True
         if reg.access == "RWL":
-            if self.enabled:
+            if self.enabled or self.init_done:
                 return True
             if reg.name == "TIM_CAS":
                 cl = data & 0xFF
