@@ -234,6 +234,8 @@ module qdc_ddrc
   qdc_fill_req_t   wq_rq_fill_req;
   logic            rq_wq_fill_ready;
   qdc_fill_abort_t rq_wq_fill_abort;
+  qdc_fill_abort_t rq_wq_fill_withdraw;
+  logic [WQ_DEPTH-1:0] wq_rq_fill_full;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t  rq_wq_addr           [RQ_DEPTH];
   logic            scrub_rq_valid;
@@ -250,6 +252,10 @@ module qdc_ddrc
     .wq_rq_lookup_i            (wq_rq_lookup),
     .wq_rq_fill_req_i          (wq_rq_fill_req),
     .rq_wq_fill_ready_o        (rq_wq_fill_ready),
+    .wq_rq_fill_full_i         (wq_rq_fill_full),
+    .part_capped_i             (part_order.capped),
+    .part_act_limited_i        (part_order.act_limited),
+    .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
     .scrub_rq_valid_i          (scrub_rq_valid),
     .scrub_rq_addr_i           (scrub_rq_addr),
     .rq_scrub_accept_o         (rq_scrub_accept),
@@ -281,6 +287,8 @@ module qdc_ddrc
     .wq_rq_fill_req_o          (wq_rq_fill_req),
     .rq_wq_fill_ready_i        (rq_wq_fill_ready),
     .rq_wq_fill_abort_i        (rq_wq_fill_abort),
+    .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw),
+    .wq_rq_fill_full_o         (wq_rq_fill_full),
     .dec_out_i                 (dec_out),
     .sched_col_pick_i          (sched_col_pick),
     .tc_issue_i                (tc_issue),

@@ -8,6 +8,10 @@ module qdc_read_queue
     input  qdc_wq_lookup_t                  wq_rq_lookup_i,
     input  qdc_fill_req_t                   wq_rq_fill_req_i,
     output logic                            rq_wq_fill_ready_o,
+    input  logic             [WQ_DEPTH-1:0] wq_rq_fill_full_i,
+    input  logic             [NUM_PART-1:0] part_capped_i,
+    input  logic             [NUM_PART-1:0] part_act_limited_i,
+    output qdc_fill_abort_t                 rq_wq_fill_withdraw_o,
     input  logic                            scrub_rq_valid_i,
     input  qdc_dram_addr_t                  scrub_rq_addr_i,
     output logic                            rq_scrub_accept_o,
@@ -55,6 +59,7 @@ module qdc_read_queue
   logic                           scrub_accept;
   logic                           scrub_ready_q;
   logic            [RQ_DEPTH-1:0] scrub_drop_onehot;
+  logic            [RQ_DEPTH-1:0] withdraw_onehot;
 
   // FATAL DRAIN
   logic            [RQ_DEPTH-1:0] complete_request;
@@ -144,12 +149,89 @@ module qdc_read_queue
         && (tag_q[SCRUB_IDX].kind == RTAG_SCRUB) && !rd_issue_onehot[SCRUB_IDX];
   end
 
+  // FILL WITHDRAWAL
+  // A fill that can no longer make progress gives its index back: its write entry was filled
+  // by host bytes, or its partition is capped, or ACT-limited with the row closed. The scrub
+  // write-back's fill is held by no partition. The entry is first hidden from the scheduler
+  // and retired three cycles later, because an RD picked before it was hidden can still reach
+  // tc_issue two cycles after the hiding. Such an RD completes the fill as usual.
+  localparam int unsigned HIDE_WAIT = 2;
+
+  logic            [RQ_INTERNAL-1:0] hidden_q;
+  logic            [RQ_INTERNAL-1:0] hidden_d;
+  logic            [            1:0] hide_count_q    [RQ_INTERNAL];
+  logic            [RQ_INTERNAL-1:0] withdraw_want;
+  logic            [RQ_INTERNAL-1:0] withdraw_ready;
+  logic                              withdraw_valid;
+  logic            [   RQ_IDX_W-1:0] withdraw_idx;
+  qdc_fill_abort_t                   fill_withdraw_q;
+
+  always_comb begin
+    for (int k = 0; k < RQ_INTERNAL; k++) begin
+      logic              is_fill;
+      logic              scrub_owned;
+      logic [PART_W-1:0] part;
+      is_fill = valid_q[RQ_HOST+k] && candidate_q[RQ_HOST+k]
+          && (tag_q[RQ_HOST+k].kind == RTAG_FILL);
+      scrub_owned = tag_q[RQ_HOST+k].idx == RQ_IDX_W'(WQ_SCRUB_IDX);
+      part = part_q[RQ_HOST+k];
+      withdraw_want[k] = is_fill && !phy_fatal_i && !rd_issue_onehot[RQ_HOST+k]
+          && (wq_rq_fill_full_i[tag_q[RQ_HOST+k].idx[WQ_IDX_W-1:0]]
+              || (!scrub_owned && (part_capped_i[part]
+                                   || (part_act_limited_i[part] && !hit[RQ_HOST+k]))));
+      withdraw_ready[k] = hidden_q[k] && (hide_count_q[k] == 2'(HIDE_WAIT))
+          && !rd_issue_onehot[RQ_HOST+k] && !phy_fatal_i;
+    end
+  end
+
+  always_comb begin
+    withdraw_valid  = 1'b0;
+    withdraw_idx    = '0;
+    withdraw_onehot = '0;
+    for (int k = RQ_INTERNAL - 1; k >= 0; k--) begin
+      if (withdraw_ready[k]) begin
+        withdraw_valid = 1'b1;
+        withdraw_idx   = RQ_IDX_W'(RQ_HOST + k);
+      end
+    end
+    if (withdraw_valid) begin
+      withdraw_onehot[withdraw_idx] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < RQ_INTERNAL; k++) begin
+      hidden_d[k] = (hidden_q[k] || withdraw_want[k]) && valid_q[RQ_HOST+k]
+          && !rd_issue_onehot[RQ_HOST+k] && !withdraw_onehot[RQ_HOST+k]
+          && !abort_onehot[RQ_HOST+k];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hidden_q <= '0;
+      for (int k = 0; k < RQ_INTERNAL; k++) begin
+        hide_count_q[k] <= '0;
+      end
+    end else begin
+      hidden_q <= hidden_d;
+      for (int k = 0; k < RQ_INTERNAL; k++) begin
+        if (!hidden_q[k]) begin
+          hide_count_q[k] <= '0;
+        end else if (hide_count_q[k] != 2'(HIDE_WAIT)) begin
+          hide_count_q[k] <= hide_count_q[k] + 2'd1;
+        end
+      end
+    end
+  end
+
   // NEXT STATE
   always_comb begin
     logic [RQ_DEPTH-1:0] retire;
     logic [RQ_DEPTH-1:0] forwarded;
     forwarded = wq_rq_lookup_i.forwarded ? lookup_onehot : '0;
-    retire = rd_issue_onehot | complete_onehot | abort_onehot | forwarded | scrub_drop_onehot;
+    retire = rd_issue_onehot | complete_onehot | abort_onehot | forwarded | scrub_drop_onehot
+        | withdraw_onehot;
 
     valid_d = (valid_q & ~retire) | install_onehot | fill_onehot | scrub_onehot;
     lookup_wait_d = (lookup_wait_q & ~lookup_onehot) | install_onehot;
@@ -238,21 +320,28 @@ module qdc_read_queue
   // DRAIN OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rb_cpl_q     <= '0;
-      fill_abort_q <= '0;
+      rb_cpl_q        <= '0;
+      fill_abort_q    <= '0;
+      fill_withdraw_q <= '0;
     end else begin
-      rb_cpl_q.valid      <= complete_valid;
-      rb_cpl_q.idx        <= complete_idx;
-      fill_abort_q.valid  <= abort_valid;
-      fill_abort_q.wq_idx <= tag_q[abort_idx].idx;
+      rb_cpl_q.valid         <= complete_valid;
+      rb_cpl_q.idx           <= complete_idx;
+      fill_abort_q.valid     <= abort_valid;
+      fill_abort_q.wq_idx    <= tag_q[abort_idx].idx;
+      fill_withdraw_q.valid  <= withdraw_valid;
+      fill_withdraw_q.wq_idx <= tag_q[withdraw_idx].idx;
     end
   end
 
   // EXPORTS
+  logic [RQ_DEPTH-1:0] hidden_all;
+
+  assign hidden_all = {hidden_q, RQ_HOST'(0)};
+
   always_comb begin
     for (int e = 0; e < RQ_DEPTH; e++) begin
       rq_sched_entry_o[e] = '{
-          valid: candidate_q[e],
+          valid: candidate_q[e] && !hidden_all[e],
           hit: hit[e],
           bank: bank_of(addr_q[e]),
           row: addr_q[e].row,
@@ -263,11 +352,12 @@ module qdc_read_queue
     end
   end
 
-  assign rq_wq_pending_o    = pending_q;
-  assign rq_wq_addr_o       = addr_q;
-  assign rq_wq_fill_ready_o = fill_ready_q;
-  assign rq_scrub_accept_o  = scrub_accept;
-  assign rq_rb_cpl_o        = rb_cpl_q;
-  assign rq_wq_fill_abort_o = fill_abort_q;
+  assign rq_wq_pending_o       = pending_q;
+  assign rq_wq_addr_o          = addr_q;
+  assign rq_wq_fill_ready_o    = fill_ready_q;
+  assign rq_scrub_accept_o     = scrub_accept;
+  assign rq_rb_cpl_o           = rb_cpl_q;
+  assign rq_wq_fill_abort_o    = fill_abort_q;
+  assign rq_wq_fill_withdraw_o = fill_withdraw_q;
 
 endmodule

@@ -21,6 +21,8 @@ module qdc_write_queue
     output qdc_fill_req_t                   wq_rq_fill_req_o,
     input  logic                            rq_wq_fill_ready_i,
     input  qdc_fill_abort_t                 rq_wq_fill_abort_i,
+    input  qdc_fill_abort_t                 rq_wq_fill_withdraw_i,
+    output logic             [WQ_DEPTH-1:0] wq_rq_fill_full_o,
     // A fill takes only its tag, data and ue from the decoder, and a pick locks by its index
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_dec_out_t                    dec_out_i,
@@ -220,6 +222,9 @@ module qdc_write_queue
     if (fill_withdraw) begin
       fill_withdraw_onehot[fill_req_q.wq_idx] = 1'b1;
     end
+    if (rq_wq_fill_withdraw_i.valid) begin
+      fill_withdraw_onehot[rq_wq_fill_withdraw_i.wq_idx] = 1'b1;
+    end
     if (sched_col_pick_i.valid && sched_col_pick_i.write && !phy_fatal_i) begin
       lock_onehot[sched_col_pick_i.idx] = 1'b1;
     end
@@ -321,9 +326,9 @@ module qdc_write_queue
 
   // FILL REQUEST PICK
   // A fill takes one of the four internal read indexes, so an entry of a capped or ACT-limited
-  // partition asks for none, and a request the read queue has not taken yet is withdrawn once
-  // its partition becomes so. A fill the read queue holds is not withdrawn, because a pick of
-  // it may already be on its way to issue.
+  // partition asks for none. A request not yet taken is withdrawn here once its partition is
+  // held or its entry has been filled by host bytes, and one already taken is withdrawn by the
+  // read queue.
   assign part_held = part_capped_i | part_act_limited_i;
 
   always_comb begin
@@ -335,7 +340,8 @@ module qdc_write_queue
   assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q & ~entry_held
       & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
-  assign fill_withdraw = fill_req_q.valid && !fill_take && part_held[fill_req_q.part];
+  assign fill_withdraw = fill_req_q.valid && !fill_take
+      && (part_held[fill_req_q.part] || full_q[fill_req_q.wq_idx]);
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
   assign fill_load_idx = encode(fill_oldest);
@@ -670,6 +676,7 @@ module qdc_write_queue
   assign wq_scrub_accept_o = scrub_install;
   assign wq_rq_lookup_o = lookup_q;
   assign wq_rq_fill_req_o = fill_req_q;
+  assign wq_rq_fill_full_o = full_q;
   assign wq_enc_data_o = '{valid: enc_valid_q, poison: enc_poison_q, data: buf_rd_data};
   assign wq_rb_fwd_o = '{valid: fwd_valid, idx: fwd_idx, err: fwd_err, data: buf_rd_data};
   assign wq_sched_progress_count_o = progress_count_q;

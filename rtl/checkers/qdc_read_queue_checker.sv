@@ -14,9 +14,9 @@ module qdc_read_queue_checker
     input logic                            rq_wq_fill_ready_o,
     input logic                            scrub_rq_valid_i,
     input logic                            rq_scrub_accept_o,
-    input qdc_issue_t                      tc_issue_i        [NUM_LANE],
+    input qdc_issue_t                      tc_issue_i           [NUM_LANE],
     input logic                            phy_fatal_i,
-    input qdc_sched_entry_t                rq_sched_entry_o  [RQ_DEPTH],
+    input qdc_sched_entry_t                rq_sched_entry_o     [RQ_DEPTH],
     input qdc_rd_cpl_t                     rq_rb_cpl_o,
     input qdc_fill_abort_t                 rq_wq_fill_abort_o,
     input logic             [RQ_DEPTH-1:0] valid_q,
@@ -24,7 +24,9 @@ module qdc_read_queue_checker
     input logic             [RQ_DEPTH-1:0] candidate_q,
     input logic             [RQ_DEPTH-1:0] pending_q,
     input logic                            fill_accept,
-    input logic             [RQ_IDX_W-1:0] fill_idx
+    input logic             [RQ_IDX_W-1:0] fill_idx,
+    input logic             [RQ_DEPTH-1:0] hidden_all,
+    input qdc_fill_abort_t                 rq_wq_fill_withdraw_o
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -107,7 +109,12 @@ module qdc_read_queue_checker
   for (genvar e = 0; e < RQ_DEPTH; e++) begin : gen_entry
     a_export_matches_state :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      rq_sched_entry_o[e].valid == candidate_q[e]);
+      rq_sched_entry_o[e].valid == (candidate_q[e] && !hidden_all[e]));
+
+    // Only a fill waiting for its RD is hidden on its way out.
+    a_hidden_fill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      hidden_all[e] |-> valid_q[e] && candidate_q[e] && (rq_sched_entry_o[e].tag.kind == RTAG_FILL));
 
     if (e < RQ_HOST) begin : gen_host_tag
       a_host_tag :
@@ -125,6 +132,13 @@ module qdc_read_queue_checker
         candidate_q[e] |-> rq_sched_entry_o[e].tag.kind == RTAG_FILL);
     end
   end
+
+  // A fill cut short by the fatal error is aborted, never withdrawn.
+  a_withdraw_not_fatal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    rq_wq_fill_withdraw_o.valid |-> !phy_fatal_i && !$past(
+      phy_fatal_i
+  ));
 
   // ISSUE AND DRAIN
   a_rd_issue_candidate :

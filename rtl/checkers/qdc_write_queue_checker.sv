@@ -17,6 +17,7 @@ module qdc_write_queue_checker
     input logic                           rb_wq_fwd_ready_i,
     input logic                           phy_fatal_i,
     input qdc_wq_release_t                wq_fe_release_o,
+    input qdc_fill_abort_t                rq_wq_fill_withdraw_i,
     input logic            [WQ_DEPTH-1:0] valid_q,
     input logic            [WQ_DEPTH-1:0] newest_q,
     input logic            [WQ_DEPTH-1:0] locked_q,
@@ -169,6 +170,13 @@ module qdc_write_queue_checker
   a_withdraw_untaken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fill_withdraw |-> fill_req_valid && !fill_take);
+
+  // A fill the read queue gives back was taken, has not returned and never will.
+  a_read_queue_withdraw_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    rq_wq_fill_withdraw_i.valid |-> fill_busy_q[rq_wq_fill_withdraw_i.wq_idx]
+        && !fill_return_onehot[rq_wq_fill_withdraw_i.wq_idx]
+        && !fill_abort_onehot[rq_wq_fill_withdraw_i.wq_idx]);
 
   // FATAL PHY ERROR
   a_fatal_no_lock :

@@ -16,6 +16,7 @@ module qdc_queues_tb
     output logic [          $bits(qdc_wq_lookup_t)-1:0] wq_rq_lookup_o,
     output logic [           $bits(qdc_fill_req_t)-1:0] wq_rq_fill_req_o,
     output logic                                        rq_wq_fill_ready_o,
+    output logic [         $bits(qdc_fill_abort_t)-1:0] rq_wq_fill_withdraw_o,
     // scheduler and timing checker
     input  logic [           $bits(qdc_col_pick_t)-1:0] sched_col_pick_i,
     input  logic [     NUM_LANE*$bits(qdc_issue_t)-1:0] tc_issue_i,
@@ -48,6 +49,8 @@ module qdc_queues_tb
   qdc_wq_lookup_t wq_rq_lookup;
   qdc_fill_req_t wq_rq_fill_req;
   qdc_fill_abort_t rq_wq_fill_abort;
+  qdc_fill_abort_t rq_wq_fill_withdraw;
+  logic [WQ_DEPTH-1:0] wq_rq_fill_full;
   logic rq_wq_fill_ready;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t rq_wq_addr[RQ_DEPTH];
@@ -84,6 +87,7 @@ module qdc_queues_tb
   assign wq_rq_lookup_o = wq_rq_lookup;
   assign wq_rq_fill_req_o = wq_rq_fill_req;
   assign rq_wq_fill_ready_o = rq_wq_fill_ready;
+  assign rq_wq_fill_withdraw_o = rq_wq_fill_withdraw;
 
   // QUEUES
   qdc_read_queue u_read_queue (
@@ -93,6 +97,10 @@ module qdc_queues_tb
       .wq_rq_lookup_i            (wq_rq_lookup),
       .wq_rq_fill_req_i          (wq_rq_fill_req),
       .rq_wq_fill_ready_o        (rq_wq_fill_ready),
+      .wq_rq_fill_full_i         (wq_rq_fill_full),
+      .part_capped_i             (part_capped_i),
+      .part_act_limited_i        (part_act_limited_i),
+      .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
       .scrub_rq_valid_i          (1'b0),
       .scrub_rq_addr_i           ('0),
       .rq_scrub_accept_o         (),
@@ -124,6 +132,8 @@ module qdc_queues_tb
       .wq_rq_fill_req_o          (wq_rq_fill_req),
       .rq_wq_fill_ready_i        (rq_wq_fill_ready),
       .rq_wq_fill_abort_i        (rq_wq_fill_abort),
+      .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw),
+      .wq_rq_fill_full_o         (wq_rq_fill_full),
       .dec_out_i                 (dec_out_i),
       .sched_col_pick_i          (sched_col_pick_i),
       .tc_issue_i                (tc_issue),

@@ -65,6 +65,8 @@ class Bench:
         # capped or ACT-limited partitions, whose fills and WRs the scheduler leaves alone
         self.held_parts = set()
         self.held_since = {}
+        self.released_at = {}
+        self.withdrawals = 0
         self.held_by_act_limit = False
         self.stats = {"WR": 0, "RD": 0, "fill": 0, "forward": 0, "late hit": 0}
         self.log = []
@@ -124,6 +126,8 @@ class Bench:
         """Partitions capped, or ACT-limited, from the next cycle on, until the next call."""
         for part in parts - self.held_parts:
             self.held_since[part] = self.cycle
+        for part in self.held_parts - parts:
+            self.released_at[part] = self.cycle
         self.held_parts = set(parts)
         self.held_by_act_limit = act_limited
 
@@ -354,6 +358,21 @@ class Bench:
                     f"cycle {cycle}: fill of entry {entry.idx} took an index while partition {entry.part} is capped"
                 model.fill_sent(entry)
 
+        # a fill the read queue gives back was never issued, and its entry is held or filled
+        withdrawal = bus.unpack("fill_abort", val(dut.rq_wq_fill_withdraw_o))
+        if withdrawal["valid"]:
+            entry = self.by_idx[withdrawal["wq_idx"]]
+            released = self.released_at.get(entry.part)
+            assert self.held(entry) or entry.mask == FULL_MASK or (released is not None and cycle - released <= 6), \
+                f"cycle {cycle}: fill of entry {entry.idx} withdrawn while it could still be served"
+            assert not any(item[1] is entry for item in self.dec_queue) \
+                and id(entry) not in getattr(self, "fill_data_at_rd", {}), \
+                f"cycle {cycle}: fill of entry {entry.idx} withdrawn after its RD"
+            model.fill_withdrawn(entry)
+            self.fill_rq_idx.pop(id(entry), None)
+            self.withdrawals += 1
+            self.log.append((cycle, "fill withdrawn", entry.idx))
+
         self._check_exports()
 
     def _check_exports(self):
@@ -489,6 +508,7 @@ class Bench:
         for entry in self.model.entries:
             rq_idx = self.fill_rq_idx.get(id(entry))
             if entry.fill == "out" and rq_idx is not None and not self.held(entry) \
+                    and self.rq_offered(rq_idx) \
                     and not self._picked_recently("fill", entry) \
                     and not any(item[1] is entry for item in self.dec_queue) \
                     and not (self.fill_merge_next and self.fill_merge_next[0] is entry) \

@@ -148,6 +148,10 @@ class QueueModel:
         assert entry.wants_fill(), f"fill of entry {entry.idx} not expected"
         entry.fill = "out"
 
+    def fill_withdrawn(self, entry: Entry):
+        assert entry.fill == "out", f"withdrawal of entry {entry.idx} without an outstanding fill"
+        entry.fill = "idle"
+
     def fill_line(self, line: int) -> tuple[int, bool]:
         return self.dram.get(line, 0), line in self.dram_poison
 

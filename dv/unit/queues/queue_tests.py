@@ -488,6 +488,77 @@ async def test_capped_fill_request_withdrawn(dut):
     await tb.drain()
 
 
+@cocotb.test()
+async def test_capped_fill_withdrawn_from_read_queue(dut):
+    """Fills the read queue holds are withdrawn once their partition is capped.
+
+    Four fills of partition 4 take every internal read index before the cap. After it, partition
+    2's fill gets an index and its read completes, and partition 4's fills come back once the cap
+    lifts.
+    """
+    tb = await bench(dut)
+    tb.auto_fill = False
+    lines = [distinct_line(30 + n) for n in range(4)]
+    for n, line in enumerate(lines):
+        tb.write(line, LOW_HALF, pattern(0x30 + n), part=4)
+        await tb.step()
+    await until(tb, lambda: all(id(tb.entry_of(line)) in tb.fill_rq_idx for line in lines))
+    tb.hold_partitions({4})
+    await until(tb, lambda: tb.withdrawals == len(lines), limit=20)
+    assert all(tb.entry_of(line).fill == "idle" for line in lines)
+
+    tb.auto_fill = True
+    tb.model.dram[LINE_B] = pattern(0xB0)
+    tb.write(LINE_B, HIGH_HALF, pattern(7), part=2)
+    await tb.step()
+    tb.read(0, LINE_B, part=2)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded, limit=60)
+    assert all(tb.entry_of(line).fill == "idle" for line in lines), "fill sent while its partition is capped"
+    tb.hold_partitions(set())
+    await tb.drain()
+    assert tb.model.dram[LINE_B] == (pattern(0xB0) & LOW_HALF_BITS) | (pattern(7) & ~LOW_HALF_BITS)
+
+
+@cocotb.test()
+async def test_filled_entry_drops_its_fill(dut):
+    """A fill whose entry a later write fills is dropped before its RD, and the WR goes without it."""
+    tb = await bench(dut)
+    tb.auto_fill = False
+    tb.model.dram[LINE_A] = pattern(0xA0)
+    tb.write(LINE_A, LOW_HALF, pattern(1))
+    await until(tb, lambda: tb.entry_of(LINE_A) is not None and id(tb.entry_of(LINE_A)) in tb.fill_rq_idx)
+    entry = tb.entry_of(LINE_A)
+    tb.write(LINE_A, HIGH_HALF, pattern(2))
+    await until(tb, lambda: tb.withdrawals == 1, limit=20)
+    assert entry.fill == "idle" and entry.eligible()
+    tb.auto_fill = True
+    await tb.drain()
+    assert tb.stats["fill"] == 0, "a fill RD went out for a filled entry"
+    assert tb.model.dram[LINE_A] == (pattern(1) & LOW_HALF_BITS) | (pattern(2) & ~LOW_HALF_BITS)
+
+
+@cocotb.test()
+async def test_filled_entry_drops_its_fill_request(dut):
+    """A fill request the read queue has not taken is dropped when later writes fill its entry."""
+    tb = await bench(dut)
+    tb.auto_fill = False
+    lines = [distinct_line(40 + n) for n in range(5)]
+    for n, line in enumerate(lines):
+        tb.write(line, LOW_HALF, pattern(0x40 + n), part=1)
+        await tb.step()
+    await until(tb, lambda: all(fill_out(tb, line) for line in lines[:4]))
+    await until(tb, lambda: bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))["valid"] == 1)
+    waiting = tb.entry_of(lines[4])
+    tb.write(lines[4], HIGH_HALF, pattern(0x50), part=1)
+    await tb.step(3)
+    assert bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))["valid"] == 0, "fill request kept for a filled entry"
+    assert waiting.fill == "idle" and waiting.eligible()
+    tb.auto_fill = True
+    await tb.drain()
+    assert tb.stats["fill"] == 4
+
+
 # RANDOM TRAFFIC
 async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: float, lines: list,
                      fatal_at: int | None = None, parts: int = 1):
