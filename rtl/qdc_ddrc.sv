@@ -370,13 +370,32 @@ module qdc_ddrc
   // between, because the tracker latency budget counts on it.
   assign sched_bank_block = ref_sched_block | rh_ref_rfm_pending;
 
+  // The scrub requester's entries are no queued or urgent work of refresh, so they are
+  // removed from what the refresh unit sees.
+  qdc_sched_entry_t rq_ref_entry[RQ_DEPTH];
+  qdc_sched_entry_t wq_ref_entry[WQ_DEPTH];
+
+  always_comb begin
+    for (int j = 0; j < RQ_DEPTH; j++) begin
+      rq_ref_entry[j] = rq_sched_entry[j];
+      rq_ref_entry[j].valid = rq_sched_entry[j].valid
+          && (rq_sched_entry[j].tag.kind != RTAG_SCRUB)
+          && !((rq_sched_entry[j].tag.kind == RTAG_FILL)
+               && (rq_sched_entry[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
+    end
+    for (int j = 0; j < WQ_DEPTH; j++) begin
+      wq_ref_entry[j] = wq_sched_entry[j];
+      wq_ref_entry[j].valid = wq_sched_entry[j].valid && (j != WQ_SCRUB_IDX);
+    end
+  end
+
   qdc_refresh u_refresh (
     .clk_i                (clk),
     .rst_ni               (rst_core_n),
     .cfg_i                (cfg_core),
     .tc_issue_i           (tc_issue),
-    .rq_sched_entry_i     (rq_sched_entry),
-    .wq_sched_entry_i     (wq_sched_entry),
+    .rq_sched_entry_i     (rq_ref_entry),
+    .wq_sched_entry_i     (wq_ref_entry),
     .part_urgent_i        (part_order.urgent),
     .rh_ref_rfm_pending_i (rh_ref_rfm_pending),
     .ref_tc_maint_o       (ref_tc_maint),

@@ -328,12 +328,12 @@ module qdc_write_queue
   // A fill takes one of the four internal read indexes, so an entry of a capped or ACT-limited
   // partition asks for none. A request not yet taken is withdrawn here once its partition is
   // held or its entry has been filled by host bytes, and one already taken is withdrawn by the
-  // read queue.
+  // read queue. The scrub write-back in entry 63 belongs to no partition and is never held.
   assign part_held = part_capped_i | part_act_limited_i;
 
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      entry_held[e] = part_held[part_q[e]];
+      entry_held[e] = part_held[part_q[e]] && (e != WQ_SCRUB_IDX);
     end
   end
 
@@ -341,7 +341,8 @@ module qdc_write_queue
       & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
   assign fill_withdraw = fill_req_q.valid && !fill_take
-      && (part_held[fill_req_q.part] || full_q[fill_req_q.wq_idx]);
+      && ((part_held[fill_req_q.part] && (fill_req_q.wq_idx != WQ_IDX_W'(WQ_SCRUB_IDX)))
+          || full_q[fill_req_q.wq_idx]);
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
   assign fill_load_idx = encode(fill_oldest);
@@ -535,7 +536,7 @@ module qdc_write_queue
         sched_valid_q[e] <= valid_q[e] && !wr_sent_d[e] && (full_d[e] || fill_done_d[e])
             && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i;
         progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e]
-            && !part_capped_i[alloc_onehot[e] ? install_part : part_q[e]];
+            && ((e == WQ_SCRUB_IDX) || !part_capped_i[alloc_onehot[e] ? install_part : part_q[e]]);
       end
       for (int g = 0; g < GROUPS; g++) begin
         progress_group_q[g] <= group_count(progress_q[g*GROUP_W+:GROUP_W]);
