@@ -24,7 +24,6 @@ module qdc_scheduler
 );
 
   localparam int unsigned ROW_PICKS = 2;
-  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;
 
   function automatic logic [NUM_BANK-1:0] bank_onehot(input logic valid,
                                                       input logic [BANK_W-1:0] bank);
@@ -252,31 +251,32 @@ module qdc_scheduler
   );
 
   // S1A SCRUB CANDIDATES
-  qdc_sched_entry_t scrub_entry;
-  logic             scrub_col_s1a;
-  logic             scrub_act_s1a;
-  logic             scrub_pre_s1a;
-  logic             scrub_ap_s1a;
+  qdc_sched_entry_t scrub_rq_entry[RQ_INTERNAL];
+  qdc_col_pick_t    scrub_col_s1a;
+  qdc_row_pick_t    scrub_row_s1a;
 
-  assign scrub_entry = rq_sched_entry_i[SCRUB_IDX];
+  always_comb begin
+    for (int k = 0; k < RQ_INTERNAL; k++) begin
+      scrub_rq_entry[k] = rq_sched_entry_i[RQ_HOST+k];
+    end
+  end
 
   qdc_sched_scrub u_scrub (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .pick_enable_i   (pick_enable),
       .write_mode_i    (write_mode),
-      .entry_i         (scrub_entry),
+      .rq_entry_i      (scrub_rq_entry),
+      .wq_entry_i      (wq_sched_entry_i[WQ_SCRUB_IDX]),
       .bank_rd_ok_i    (bank_rd_ok),
+      .bank_wr_ok_i    (bank_wr_ok),
       .bank_act_ok_i   (bank_act_ok),
       .bank_pre_ok_i   (bank_pre_ok),
-      .auto_precharge_i(cfg_i.sched.auto_precharge),
-      .bank_hit_any_i  (rq_bank_hit_any_s1a | wq_bank_hit_any_s1a),
+      .bank_ap_ok_i    (bank_ap_ok),
       .sched_col_pick_i(sched_col_pick_q),
       .tc_issue_col_i  (tc_issue_i[LANE_COL]),
-      .col_s1a_o       (scrub_col_s1a),
-      .act_s1a_o       (scrub_act_s1a),
-      .pre_s1a_o       (scrub_pre_s1a),
-      .ap_s1a_o        (scrub_ap_s1a)
+      .col_pick_s1a_o  (scrub_col_s1a),
+      .row_pick_s1a_o  (scrub_row_s1a)
   );
 
   // S1B PER-QUEUE PICKS
@@ -408,10 +408,11 @@ module qdc_scheduler
   assign rq_pre_select = pre_first & ~wq_pre_has;
 
   // SCRUB PICKS
-  // The scrub read takes the column lane only when S1a found no column candidate of a partition
-  // that is not capped, and a row lane only when it found no row candidate of a partition that
-  // is neither capped nor ACT-limited. S1b only removes candidates, so a scrub pick never meets
-  // a request pick, and both decisions come from flops beside the partition choice.
+  // The scrub requester takes the column lane only when S1a found no column candidate of a
+  // partition that is not capped, and a row lane only when it found no row candidate of a
+  // partition that is neither capped nor ACT-limited. S1b only removes candidates, so a scrub
+  // pick never meets a request pick, and both decisions come from flops beside the partition
+  // choice. No partition's cap or ACT limit holds the requester itself.
   logic          scrub_col_go;
   logic          scrub_row_go;
   logic          scrub_col_last;
@@ -420,39 +421,21 @@ module qdc_scheduler
   qdc_row_pick_t scrub_row_pick;
 
   always_comb begin
-    scrub_col_last = sched_col_pick_q.valid && !sched_col_pick_q.write
-        && (sched_col_pick_q.idx == RQ_IDX_W'(SCRUB_IDX));
+    scrub_col_last = sched_col_pick_q.valid && (sched_col_pick_q.write == scrub_col_s1a.write)
+        && (sched_col_pick_q.idx == scrub_col_s1a.idx);
     scrub_bank_last = 1'b0;
     for (int lane = 0; lane < ROW_PICKS; lane++) begin
       scrub_bank_last |= sched_row_pick_q[lane].valid
-          && (sched_row_pick_q[lane].bank == scrub_entry.bank);
+          && (sched_row_pick_q[lane].bank == scrub_row_s1a.bank);
     end
-    scrub_col_go = scrub_col_s1a && !scrub_col_last
+    scrub_col_go = scrub_col_s1a.valid && !scrub_col_last
         && !(|((rq_col_has_s1a | wq_col_has_s1a) & ~part_capped_s1a_q));
-    scrub_row_go = (scrub_act_s1a || scrub_pre_s1a) && !scrub_bank_last
-        && !rq_row_has_s1a && !wq_row_has_s1a;
+    scrub_row_go = scrub_row_s1a.valid && !scrub_bank_last && !rq_row_has_s1a && !wq_row_has_s1a;
 
-    scrub_col_pick = '{
-        valid: scrub_col_go,
-        write: 1'b0,
-        ap: scrub_ap_s1a,
-        idx: RQ_IDX_W'(SCRUB_IDX),
-        bank: scrub_entry.bank,
-        row: scrub_entry.row,
-        col: scrub_entry.col,
-        part: scrub_entry.part,
-        tag: scrub_entry.tag
-    };
-    scrub_row_pick = '{
-        valid: scrub_row_go,
-        pre: scrub_pre_s1a,
-        write: 1'b0,
-        idx: RQ_IDX_W'(SCRUB_IDX),
-        bank: scrub_entry.bank,
-        row: scrub_entry.row,
-        part: scrub_entry.part,
-        charged: 1'b0
-    };
+    scrub_col_pick = scrub_col_s1a;
+    scrub_col_pick.valid = scrub_col_go;
+    scrub_row_pick = scrub_row_s1a;
+    scrub_row_pick.valid = scrub_row_go;
   end
 
   // COLUMN PICK
@@ -503,8 +486,8 @@ module qdc_scheduler
     end
     // A scrub ACT names its own row. The select is early, because a scrub row pick goes only
     // when neither queue has one.
-    if (scrub_row_go && !scrub_pre_s1a) begin
-      pre_pick.row = scrub_entry.row;
+    if (scrub_row_go && !scrub_row_s1a.pre) begin
+      pre_pick.row = scrub_row_s1a.row;
     end else begin
       pre_pick.row = tc_bank_state_i[pre_pick.bank].row;
     end
