@@ -44,7 +44,6 @@ module qdc_sched_select
 );
 
   localparam int unsigned RANK_LSB = BANK_W - RANK_W;
-  localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;  // read queue index a scrub read may take
 
   // PICK MASK
   logic             prev_pick_here;
@@ -64,6 +63,7 @@ module qdc_sched_select
   end
 
   // ENTRY ELIGIBILITY
+  logic [DEPTH-1:0] scrub_owned;
   logic [DEPTH-1:0] entry_valid;
   logic [DEPTH-1:0] is_fill;
   logic [DEPTH-1:0] direction_ok;
@@ -89,9 +89,14 @@ module qdc_sched_select
     assign rank[j] = bank[RANK_LSB+:RANK_W];
     assign bank_onehot[j] = NUM_BANK'(1) << bank;
     assign part_onehot[j] = NUM_PART'(1) << entry_i[j].part;
-    // The scrub read has its own pick in the scheduler and is left out here.
-    assign entry_valid[j] = entry_i[j].valid
-        && (WRITE_QUEUE || (j != SCRUB_IDX) || (entry_i[j].tag.kind != RTAG_SCRUB));
+    // The scrub read, write entry 63 and its fill have their own picks in the scheduler and
+    // are left out here. The write-back counts as a pending write so that a write batch can
+    // carry it.
+    assign scrub_owned[j] = WRITE_QUEUE ? (j == WQ_SCRUB_IDX)
+        : ((entry_i[j].tag.kind == RTAG_SCRUB)
+           || ((entry_i[j].tag.kind == RTAG_FILL)
+               && (entry_i[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX))));
+    assign entry_valid[j] = entry_i[j].valid && !scrub_owned[j];
     assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
     assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
     assign capped[j] = |(part_capped_i & part_onehot[j]);
@@ -280,7 +285,8 @@ module qdc_sched_select
     fill_pending   = 1'b0;
     urgent_pending = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      host_pending |= entry_valid[j] && !is_fill[j] && !capped[j];
+      host_pending |= (entry_valid[j] && !is_fill[j] && !capped[j])
+          || (WRITE_QUEUE && scrub_owned[j] && entry_i[j].valid);
       fill_pending |= entry_valid[j] && is_fill[j] && !capped[j];
       urgent_pending |= !WRITE_QUEUE && entry_valid[j] && !is_fill[j]
           && part_urgent_i[entry_i[j].part];
