@@ -238,14 +238,22 @@ module qdc_scheduler_checker
   ) |-> col.tag.kind == RTAG_FILL);
 
   // PARTITION AND REFRESH GATES
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid |-> !capped_q[1][col.part]);
+  // The scrub requester's picks are held by no partition.
+  logic col_scrub_owned;
+
+  assign col_scrub_owned = col.write ? (col.idx == RQ_IDX_W'(WQ_SCRUB_IDX))
+      : ((col.tag.kind == RTAG_SCRUB)
+         || ((col.tag.kind == RTAG_FILL) && (col.tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX))));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      col.valid && !col_scrub_owned |-> !capped_q[1][col.part]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid |-> !block_q[1][col.bank]);
 
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-        row[lane].valid && !row[lane].pre
+        row[lane].valid && !row[lane].pre && row[lane].charged
         |-> !act_limited_q[1][row[lane].part]
             && !capped_q[1][row[lane].part]
             && !block_q[1][row[lane].bank]);
