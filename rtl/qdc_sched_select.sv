@@ -89,9 +89,9 @@ module qdc_sched_select
     assign rank[j] = bank[RANK_LSB+:RANK_W];
     assign bank_onehot[j] = NUM_BANK'(1) << bank;
     assign part_onehot[j] = NUM_PART'(1) << entry_i[j].part;
-    // The scrub read, write entry 63 and its fill have their own picks in the scheduler and
-    // are left out here. The write-back counts as a pending write so that a write batch can
-    // carry it.
+    // The scrub read, write entry 63 and its fill have their own picks in the scheduler. They
+    // are left out here except from the row-hit summaries, and the write-back counts as a
+    // pending write so that a write batch can carry it.
     assign scrub_owned[j] = WRITE_QUEUE ? (j == WQ_SCRUB_IDX)
         : ((entry_i[j].tag.kind == RTAG_SCRUB)
            || ((entry_i[j].tag.kind == RTAG_FILL)
@@ -109,7 +109,7 @@ module qdc_sched_select
     assign pre_cand[j] = wants && !entry_i[j].hit
         && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
 
-    assign hit_valid[j] = entry_valid[j] && entry_i[j].hit;
+    assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
     assign miss_live[j] = entry_valid[j] && !entry_i[j].hit && direction_ok[j] && !capped[j];
     assign ap_entry[j] = bank_ap_ok_i[bank];
