@@ -415,6 +415,7 @@ module qdc_scheduler
   // choice. No partition's cap or ACT limit holds the requester itself.
   logic          scrub_col_go;
   logic          scrub_row_go;
+  logic          request_col_any;
   logic          scrub_col_last;
   logic          scrub_bank_last;
   qdc_col_pick_t scrub_col_pick;
@@ -428,8 +429,12 @@ module qdc_scheduler
       scrub_bank_last |= sched_row_pick_q[lane].valid
           && (sched_row_pick_q[lane].bank == scrub_row_s1a.bank);
     end
-    scrub_col_go = scrub_col_s1a.valid && !scrub_col_last
-        && !(|((rq_col_has_s1a | wq_col_has_s1a) & ~part_capped_s1a_q));
+    // The request side is judged after S1b stepped past the last pick, so a cycle whose only
+    // request candidate was that pick goes to scrub.
+    request_col_any = col_substitute
+        ? |((rq_col_has_substitute | wq_col_has_substitute) & ~part_capped_s1a_q)
+        : |((rq_col_has | wq_col_has) & ~part_capped_s1a_q);
+    scrub_col_go = scrub_col_s1a.valid && !scrub_col_last && !request_col_any;
     scrub_row_go = scrub_row_s1a.valid && !scrub_bank_last && !rq_row_has_s1a && !wq_row_has_s1a;
 
     scrub_col_pick = scrub_col_s1a;
