@@ -67,9 +67,14 @@ Write path
 - A partial entry requests its fill read from the read queue at once, through one of the four internal read-queue
   indexes 60 to 63, the lowest free one. Fills are ordinary reads to the scheduler and issue in either direction. An
   entry of a capped or ACT-limited partition requests no fill, so such a partition cannot hold the four indexes
-  until its window ends. A request that the read queue has not taken yet is withdrawn when its partition becomes capped or ACT-limited. A
-  fill already in the read queue keeps its index, because a column pick of it may be on its way to ``tc_issue``, and
-  freeing the index under that pick would let the RD issue for a reused index.
+  until its window ends. A request that the read queue has not taken yet is withdrawn when its partition becomes
+  capped or ACT-limited, or when host writes fill its entry's byte mask.
+- A fill already in the read queue is withdrawn there for the same reasons, except that ACT-limited only counts
+  while its row is closed. The read queue reads the write queue's ``full`` vector and the capped and ACT-limited
+  bits. It first hides the entry from the scheduler and retires it three cycles later, one entry per cycle, with a
+  ``rq_wq_fill_withdraw`` pulse that clears the entry's fill-busy bit. A column pick made from S1a candidates of the
+  cycle before the hiding reaches ``tc_issue`` at most two cycles after it, so freeing the index any earlier could
+  let an RD issue for a reused index. If that RD does issue, the fill completes as usual.
 - The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
   under the inverse of the byte mask as it stands then, taking the write data buffer's write port. Host installs
   stall for that cycle, and because the stall is known a cycle ahead, install ready comes from a flop.
@@ -82,6 +87,23 @@ fill as if the fill had been aborted, waits for an outstanding fill to return or
 then leaves through the free pick once no read waits to be forwarded from it. Its release event returns the
 partition's credit, so writes keep being accepted one per cycle while the entries drain. Reads that match an entry
 are forwarded with the error.
+
+Clearing CTRL.ENABLE
+--------------------
+
+The core's copy of CTRL.ENABLE gates only the front end's ready outputs and the start of a scrub read. Every unit
+behind the queues sees ``cfg.enable || INIT_DONE`` instead (``cfg_core`` in ``qdc_ddrc``), and INIT_DONE stays set
+until a core reset, so after bring-up the scheduler, timing checker, refresh unit and tracker never see the bit
+fall. Accepted requests therefore drain and refresh keeps its schedule with ENABLE low.
+
+- The ready flops of ``qdc_fe_read`` and ``qdc_fe_write`` and the partition credit run on INIT_DONE alone, and the
+  outputs are ANDed with the register bit. These ANDs are the only gates between those flops and the ports. A held
+  request still takes its entry, and the ready flops are already high when ENABLE is set again, so a request in
+  that cycle is accepted.
+- AWREADY stays open for the partner of a held W beat, and WREADY for the partner of a held AW and for the beats
+  of an error burst, so a half-accepted write always completes.
+- The timing, address-map and RH_CFG registers refuse writes once INIT_DONE is set, because the refresh unit and
+  timing checker keep using them.
 
 Ordering decisions
 ------------------
@@ -319,8 +341,7 @@ The scrub read always takes read-queue index 63, which fills take only when 60 t
 - It is taken only in a cycle without a fill install, from a registered ready bit of index 63, so a waiting fill
   always goes first. It is loaded through the fill's second port of the row-hit and age logic. Its tag is
   ``RTAG_SCRUB`` and its partition field is 0.
-- The scheduler finds the scrub read at a fixed index by its tag kind, with no search, and the read side of S1a
-  leaves index 63 out when it holds the scrub read.
+- The scheduler finds the scrub read at a fixed index by its tag kind, with no search.
 - After a fatal PHY error a scrub read without its RD is dropped. One whose RD has issued returns through the PHY
   drain and is logged as a lost uncorrectable read.
 
@@ -334,23 +355,31 @@ front end presents no install and no fill merge is due, by steering the scrub ad
   locked entry it becomes that entry's successor.
 - If entry 63 is still taken by the previous write-back and nothing can be merged into, the write-back waits.
 
-Entry 63 then requests its fill like any partial entry, and host writes merge into it. It is scheduled as a write
-of partition 0, but its fill RD, ACTs, PREs and WR are not charged, and its free returns no credit. The decoder
-result of its fill carries ``RTAG_FILL`` with index 63, which the error log records as SOURCE 2.
+Entry 63 then requests its fill like any partial entry, and host writes merge into it. Its partition field is 0,
+but no partition's cap or ACT limit stops its fill request, and its fill RD, ACTs, PREs and WR are not charged. Its
+free returns no credit. The decoder result of its fill carries ``RTAG_FILL`` with index 63, which the error log
+records as SOURCE 2.
 
-The lowest priority is decided from flops, beside the partition choice, and adds only an OR to the read-queue
-column pick and a 2:1 mux to the row field of the precharge lane. ``qdc_sched_scrub``
-registers the scrub read's column, ACT and PRE candidates in S1a, and each queue's S1a also registers whether any
-partition that is neither capped nor ACT-limited has an ACT or PRE candidate. In S1b:
+The scrub read, entry 63 and entry 63's fill form the scrub requester. Both S1a selects leave them out of their
+candidates and partition summaries, and ``qdc_sched_scrub`` registers one column pick and one row pick for them in
+S1a instead. It looks at the four internal read indexes and at write entry 63 only, with no search, and takes the
+write-back WR in write mode first, then the fill of entry 63 in either mode, then the scrub read in read mode. The
+top level also removes the three from the entries that the refresh unit sees, so they are no queued or urgent work
+of refresh.
 
-- The scrub column pick goes only when the registered column summaries of both queues, less capped partitions, are
-  empty. S1b only removes candidates, so the read-queue pick is all zeros in that cycle and the scrub pick is ORed
-  into it.
+The lowest priority is decided beside the partition choice, and adds only an OR to the read-queue column pick and a
+2:1 mux to the row field of the precharge lane. Each queue's S1a registers whether any partition that is neither
+capped nor ACT-limited has an ACT or PRE candidate. In S1b:
+
+- The scrub column pick goes only when no partition that is not capped keeps a column candidate after S1b has
+  stepped past the last pick, from the same has-vectors that feed the partition choice. The read-queue and
+  write-queue picks are then all zeros, and the scrub pick, read or write, is ORed into them.
 - The scrub ACT or PRE goes only when neither queue registered a row candidate, and it takes the place of the idle
   precharge on the precharge lane.
-- Scrub reads go only in read mode, and the scrub read is left out of the hit and miss summaries. It therefore
-  holds no PRE, starts no hit streak and does not hold the idle timer. It carries auto-precharge when no other
-  request hits its bank.
+- The requester's entries are in the hit summaries of S1a, so a row one of them will hit holds the idle timer and
+  takes away another request's auto-precharge. They are left out of the live-hit and miss summaries, so they hold
+  no PRE of a partition and start no hit streak. The write-back counts as a pending write of the drain logic, so a
+  write batch can start for it when no read can be served.
 
 Row picks of the scrub read, of entry 63 and of entry 63's fill have their ``charged`` bit clear. The accounting
 unit and the counters charge and count an ACT only with that bit set, and leave out RDs tagged ``RTAG_SCRUB``, fill
