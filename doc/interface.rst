@@ -648,7 +648,8 @@ Under the queue rules it merges into a mergeable entry of the line if there is o
 rewrites the line corrected, and otherwise entry 63 takes it. Like any partial write, entry 63 is filled and then
 written, and host writes to the line merge into it meanwhile, so the WR carries the corrected line under every host
 byte written since. A host write is therefore never overwritten by old data, and one merged into entry 63 is
-written with the write-back, at the priority of scrub. The fill of entry 63 is logged with
+written with the write-back, at the priority of scrub. A host read that meets entry 63 before its fill has returned
+waits for that fill, so it is also served at the priority of scrub. The fill of entry 63 is logged with
 SOURCE 2 as well, so a scrubbed single-device error normally adds two to ECC_CE_COUNT. If that fill is
 uncorrectable, entry 63 is written poisoned like any fill and INT_STATUS.POISONED_FILL is set.
 
