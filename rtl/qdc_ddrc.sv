@@ -234,6 +234,8 @@ module qdc_ddrc
   qdc_fill_req_t   wq_rq_fill_req;
   logic            rq_wq_fill_ready;
   qdc_fill_abort_t rq_wq_fill_abort;
+  qdc_fill_abort_t rq_wq_fill_withdraw;
+  logic [WQ_DEPTH-1:0] wq_rq_fill_full;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t  rq_wq_addr           [RQ_DEPTH];
   logic            scrub_rq_valid;
@@ -250,6 +252,10 @@ module qdc_ddrc
     .wq_rq_lookup_i            (wq_rq_lookup),
     .wq_rq_fill_req_i          (wq_rq_fill_req),
     .rq_wq_fill_ready_o        (rq_wq_fill_ready),
+    .wq_rq_fill_full_i         (wq_rq_fill_full),
+    .part_capped_i             (part_order.capped),
+    .part_act_limited_i        (part_order.act_limited),
+    .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
     .scrub_rq_valid_i          (scrub_rq_valid),
     .scrub_rq_addr_i           (scrub_rq_addr),
     .rq_scrub_accept_o         (rq_scrub_accept),
@@ -281,6 +287,8 @@ module qdc_ddrc
     .wq_rq_fill_req_o          (wq_rq_fill_req),
     .rq_wq_fill_ready_i        (rq_wq_fill_ready),
     .rq_wq_fill_abort_i        (rq_wq_fill_abort),
+    .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw),
+    .wq_rq_fill_full_o         (wq_rq_fill_full),
     .dec_out_i                 (dec_out),
     .sched_col_pick_i          (sched_col_pick),
     .tc_issue_i                (tc_issue),
@@ -298,6 +306,16 @@ module qdc_ddrc
     .wq_regs_poisoned_fill_o   (wq_regs_poisoned_fill)
   );
 
+  // DRAM-SIDE ENABLE
+  // Past bring-up the DRAM side runs whatever CTRL.ENABLE is, so accepted requests drain
+  // and refresh keeps its schedule. Only the front end and scrub see the register bit.
+  qdc_cfg_t cfg_core;
+
+  always_comb begin
+    cfg_core = cfg;
+    cfg_core.enable = cfg.enable || ref_sched_init_done;
+  end
+
   // SCHEDULER
   logic [NUM_BANK-1:0] ref_sched_block;
   logic [NUM_BANK-1:0] sched_bank_block;
@@ -305,7 +323,7 @@ module qdc_ddrc
   qdc_scheduler u_scheduler (
     .clk_i                     (clk),
     .rst_ni                    (rst_core_n),
-    .cfg_i                     (cfg),
+    .cfg_i                     (cfg_core),
     .part_order_i              (part_order),
     .rq_sched_entry_i          (rq_sched_entry),
     .rq_sched_older_same_part_i(rq_sched_older_same_part),
@@ -327,7 +345,7 @@ module qdc_ddrc
   qdc_timing_checker u_timing_checker (
     .clk_i           (clk),
     .rst_ni          (rst_core_n),
-    .cfg_i           (cfg),
+    .cfg_i           (cfg_core),
     .phy_ready_i     (phy_ready),
     .phy_fatal_i     (phy_fatal),
     .sched_col_pick_i(sched_col_pick),
@@ -343,7 +361,7 @@ module qdc_ddrc
   qdc_rh_tracker u_rh_tracker (
     .clk_i               (clk),
     .rst_ni              (rst_core_n),
-    .cfg_i               (cfg),
+    .cfg_i               (cfg_core),
     .tc_issue_i          (tc_issue),
     .rh_ref_rfm_pending_o(rh_ref_rfm_pending)
   );
@@ -352,13 +370,32 @@ module qdc_ddrc
   // between, because the tracker latency budget counts on it.
   assign sched_bank_block = ref_sched_block | rh_ref_rfm_pending;
 
+  // The scrub requester's entries are no queued or urgent work of refresh, so they are
+  // removed from what the refresh unit sees.
+  qdc_sched_entry_t rq_ref_entry[RQ_DEPTH];
+  qdc_sched_entry_t wq_ref_entry[WQ_DEPTH];
+
+  always_comb begin
+    for (int j = 0; j < RQ_DEPTH; j++) begin
+      rq_ref_entry[j] = rq_sched_entry[j];
+      rq_ref_entry[j].valid = rq_sched_entry[j].valid
+          && (rq_sched_entry[j].tag.kind != RTAG_SCRUB)
+          && !((rq_sched_entry[j].tag.kind == RTAG_FILL)
+               && (rq_sched_entry[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
+    end
+    for (int j = 0; j < WQ_DEPTH; j++) begin
+      wq_ref_entry[j] = wq_sched_entry[j];
+      wq_ref_entry[j].valid = wq_sched_entry[j].valid && (j != WQ_SCRUB_IDX);
+    end
+  end
+
   qdc_refresh u_refresh (
     .clk_i                (clk),
     .rst_ni               (rst_core_n),
-    .cfg_i                (cfg),
+    .cfg_i                (cfg_core),
     .tc_issue_i           (tc_issue),
-    .rq_sched_entry_i     (rq_sched_entry),
-    .wq_sched_entry_i     (wq_sched_entry),
+    .rq_sched_entry_i     (rq_ref_entry),
+    .wq_sched_entry_i     (wq_ref_entry),
     .part_urgent_i        (part_order.urgent),
     .rh_ref_rfm_pending_i (rh_ref_rfm_pending),
     .ref_tc_maint_o       (ref_tc_maint),
@@ -439,6 +476,7 @@ module qdc_ddrc
     .rst_ni               (rst_core_n),
     .map_cfg_i            (cfg.map),
     .regs_scrub_cfg_i     (regs_scrub_cfg),
+    .regs_scrub_ctrl_enable_i(cfg.enable),
     .ref_scrub_init_done_i(ref_sched_init_done),
     .phy_fatal_i          (phy_fatal),
     .dec_out_i            (dec_out),
