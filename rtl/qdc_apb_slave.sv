@@ -18,6 +18,7 @@ module qdc_apb_slave
     // To the core domain
     output logic                  apb_regs_req_o,
     output logic                  apb_regs_alive_o,
+    output logic                  apb_regs_phase_o,
     output logic                  apb_regs_write_o,
     output logic [APB_ADDR_W-1:0] apb_regs_addr_o,
     output logic [APB_DATA_W-1:0] apb_regs_wdata_o,
@@ -25,8 +26,8 @@ module qdc_apb_slave
     // From the core domain, not yet synchronized
     input logic                  regs_apb_core_up_i,
     input logic                  regs_apb_ack_i,
-    input logic                  regs_apb_ready_i,
-    input logic                  regs_apb_down_i,
+    input logic                  regs_apb_link_i,
+    input logic                  regs_apb_link_phase_i,
     input logic                  regs_apb_need_low_i,
     input logic [APB_DATA_W-1:0] regs_apb_rdata_i,
     input logic                  regs_apb_err_i
@@ -34,47 +35,66 @@ module qdc_apb_slave
 
   localparam int unsigned RESET_WAIT_CYCLES = 16;
   localparam int unsigned RESET_WAIT_W = $clog2(RESET_WAIT_CYCLES + 1);
-  localparam int unsigned SYNC_W = 5;
+  localparam int unsigned SYNC_W = 6;
 
   // SYNCHRONIZERS
   logic core_up_sync;
   logic ack_sync;
-  logic ready_sync;
-  logic down_sync;
+  logic link_sync;
+  logic link_phase_sync;
   logic need_low_sync;
+  logic sync_valid;
 
+  // The constant bit marks when the synchronizer holds real samples after an
+  // APB reset, so its reset zeros are never taken for a core status.
   qdc_sync #(
       .WIDTH(SYNC_W)
   ) u_sync (
       .clk_i(pclk_i),
       .rst_ni(prst_ni),
       .d_i({
-        regs_apb_core_up_i, regs_apb_ack_i, regs_apb_ready_i, regs_apb_down_i, regs_apb_need_low_i
+        regs_apb_core_up_i,
+        regs_apb_ack_i,
+        regs_apb_link_i,
+        regs_apb_link_phase_i,
+        regs_apb_need_low_i,
+        1'b1
       }),
-      .q_o({core_up_sync, ack_sync, ready_sync, down_sync, need_low_sync})
+      .q_o({core_up_sync, ack_sync, link_sync, link_phase_sync, need_low_sync, sync_valid})
   );
 
   // LINK
-  // After either reset the link is rebuilt before any request goes out. Alive
-  // is dropped until the core reports that it has seen it low (down), and the
-  // core arms only after alive has come back, so a request still travelling
-  // through the core's synchronizer can never be taken for a new one. A core
-  // reset shows up as need_low, which holds until alive has been low again.
+  // Alive is dropped after either reset and whenever the core reports its own
+  // reset, and the phase flips at every drop. The core echoes the phase of the
+  // alive level it last acted on, so a status left over from an earlier low or
+  // high period never matches and the link is only rebuilt on the core's answer
+  // to the present one.
   logic alive_q;
+  logic phase_q;
   logic linked_q;
+  logic core_lost;
+  logic core_down;
+  logic core_linked;
+
+  assign core_lost = sync_valid && (need_low_sync || !core_up_sync);
+  assign core_down = sync_valid && !core_lost && !link_sync && link_phase_sync == phase_q;
+  assign core_linked = sync_valid && !core_lost && link_sync && link_phase_sync == phase_q
+      && !ack_sync;
 
   always_ff @(posedge pclk_i or negedge prst_ni) begin
     if (!prst_ni) begin
       alive_q  <= 1'b0;
-      linked_q <= 1'b0;
-    end else if (need_low_sync) begin
-      alive_q  <= 1'b0;
+      phase_q  <= 1'b0;
       linked_q <= 1'b0;
     end else if (!alive_q) begin
-      if (down_sync) begin
+      if (core_down) begin
         alive_q <= 1'b1;
       end
-    end else if (!linked_q && !down_sync && ready_sync) begin
+    end else if (core_lost) begin
+      alive_q  <= 1'b0;
+      phase_q  <= !phase_q;
+      linked_q <= 1'b0;
+    end else if (!linked_q && core_linked) begin
       linked_q <= 1'b1;
     end
   end
@@ -95,8 +115,8 @@ module qdc_apb_slave
   assign pending = psel_i && !pready_q && !req_q;
   assign strobe_error = pwrite_i && (pstrb_i != '1);
   assign reset_error = !core_up_sync && (reset_wait_q == RESET_WAIT_W'(RESET_WAIT_CYCLES));
-  assign start = pending && !strobe_error && core_up_sync && linked_q && ready_sync && !ack_sync;
-  assign abort = req_q && !ack_sync && (!core_up_sync || !ready_sync || down_sync);
+  assign start = pending && !strobe_error && linked_q && !core_lost && !ack_sync;
+  assign abort = req_q && !ack_sync && core_lost;
   assign finish = req_q && ack_sync;
 
   // An access that finds the core in reset waits a few cycles before it
@@ -160,6 +180,7 @@ module qdc_apb_slave
   assign pslverr_o        = pslverr_q;
   assign apb_regs_req_o   = req_q;
   assign apb_regs_alive_o = alive_q;
+  assign apb_regs_phase_o = phase_q;
   assign apb_regs_write_o = write_q;
   assign apb_regs_addr_o  = addr_q;
   assign apb_regs_wdata_o = wdata_q;

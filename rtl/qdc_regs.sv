@@ -57,13 +57,14 @@ module qdc_regs
   logic                  prst_sync_n;
   logic                  apb_regs_req;
   logic                  apb_regs_alive;
+  logic                  apb_regs_phase;
   logic                  apb_regs_write;
   logic [APB_ADDR_W-1:0] apb_regs_addr;
   logic [APB_DATA_W-1:0] apb_regs_wdata;
   logic                  regs_apb_core_up_q;
   logic                  regs_apb_ack_q;
-  logic                  regs_apb_ready_q;
-  logic                  regs_apb_down_q;
+  logic                  regs_apb_link_q;
+  logic                  regs_apb_link_phase_q;
   logic                  regs_apb_need_low_q;
   logic [APB_DATA_W-1:0] regs_apb_rdata_q;
   logic                  regs_apb_err_q;
@@ -75,35 +76,37 @@ module qdc_regs
   );
 
   qdc_apb_slave u_apb_slave (
-      .pclk_i             (pclk_i),
-      .prst_ni            (prst_sync_n),
-      .psel_i             (psel_i),
-      .pwrite_i           (pwrite_i),
-      .paddr_i            (paddr_i),
-      .pwdata_i           (pwdata_i),
-      .pstrb_i            (pstrb_i),
-      .prdata_o           (prdata_o),
-      .pready_o           (pready_o),
-      .pslverr_o          (pslverr_o),
-      .apb_regs_req_o     (apb_regs_req),
-      .apb_regs_alive_o   (apb_regs_alive),
-      .apb_regs_write_o   (apb_regs_write),
-      .apb_regs_addr_o    (apb_regs_addr),
-      .apb_regs_wdata_o   (apb_regs_wdata),
-      .regs_apb_core_up_i (regs_apb_core_up_q),
-      .regs_apb_ack_i     (regs_apb_ack_q),
-      .regs_apb_ready_i   (regs_apb_ready_q),
-      .regs_apb_down_i    (regs_apb_down_q),
-      .regs_apb_need_low_i(regs_apb_need_low_q),
-      .regs_apb_rdata_i   (regs_apb_rdata_q),
-      .regs_apb_err_i     (regs_apb_err_q)
+      .pclk_i               (pclk_i),
+      .prst_ni              (prst_sync_n),
+      .psel_i               (psel_i),
+      .pwrite_i             (pwrite_i),
+      .paddr_i              (paddr_i),
+      .pwdata_i             (pwdata_i),
+      .pstrb_i              (pstrb_i),
+      .prdata_o             (prdata_o),
+      .pready_o             (pready_o),
+      .pslverr_o            (pslverr_o),
+      .apb_regs_req_o       (apb_regs_req),
+      .apb_regs_alive_o     (apb_regs_alive),
+      .apb_regs_phase_o     (apb_regs_phase),
+      .apb_regs_write_o     (apb_regs_write),
+      .apb_regs_addr_o      (apb_regs_addr),
+      .apb_regs_wdata_o     (apb_regs_wdata),
+      .regs_apb_core_up_i   (regs_apb_core_up_q),
+      .regs_apb_ack_i       (regs_apb_ack_q),
+      .regs_apb_link_i      (regs_apb_link_q),
+      .regs_apb_link_phase_i(regs_apb_link_phase_q),
+      .regs_apb_need_low_i  (regs_apb_need_low_q),
+      .regs_apb_rdata_i     (regs_apb_rdata_q),
+      .regs_apb_err_i       (regs_apb_err_q)
   );
 
   // CORE HANDSHAKE
-  localparam int unsigned HANDSHAKE_SYNC_W = 3;
+  localparam int unsigned HANDSHAKE_SYNC_W = 4;
 
   logic req_sync;
   logic alive_sync;
+  logic phase_sync;
   logic sync_valid;
   logic access;
   logic req_held_q;
@@ -115,13 +118,13 @@ module qdc_regs
   ) u_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({apb_regs_req, apb_regs_alive, 1'b1}),
-      .q_o   ({req_sync, alive_sync, sync_valid})
+      .d_i   ({apb_regs_req, apb_regs_alive, apb_regs_phase, 1'b1}),
+      .q_o   ({req_sync, alive_sync, phase_sync, sync_valid})
   );
 
   // An access waits one cycle after the request is seen, so the counter
   // unit can sample the steady offset under req_sync before it.
-  assign access = alive_sync && regs_apb_ready_q && !regs_apb_ack_q && req_sync && req_held_q;
+  assign access = regs_apb_link_q && alive_sync && req_sync && req_held_q && !regs_apb_ack_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -131,33 +134,37 @@ module qdc_regs
     end
   end
 
+  // The link follows alive and echoes its phase. After a core reset it waits
+  // for a low alive, and it comes up only with the request low, so a request
+  // raised before the link can never be taken.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      regs_apb_core_up_q  <= 1'b0;
-      regs_apb_need_low_q <= 1'b1;
-      regs_apb_down_q     <= 1'b0;
-      regs_apb_ready_q    <= 1'b0;
-      regs_apb_ack_q      <= 1'b0;
+      regs_apb_core_up_q    <= 1'b0;
+      regs_apb_need_low_q   <= 1'b1;
+      regs_apb_link_q       <= 1'b0;
+      regs_apb_link_phase_q <= 1'b0;
     end else begin
       regs_apb_core_up_q <= 1'b1;
-      if (sync_valid) begin
-        regs_apb_down_q <= !alive_sync;
-        if (!alive_sync) begin
-          regs_apb_need_low_q <= 1'b0;
-        end
+      if (sync_valid && !alive_sync) begin
+        regs_apb_need_low_q   <= 1'b0;
+        regs_apb_link_q       <= 1'b0;
+        regs_apb_link_phase_q <= phase_sync;
+      end else if (sync_valid && !regs_apb_need_low_q && !regs_apb_link_q && !req_sync) begin
+        regs_apb_link_q       <= 1'b1;
+        regs_apb_link_phase_q <= phase_sync;
       end
-      if (!sync_valid || !alive_sync || regs_apb_need_low_q) begin
-        regs_apb_ready_q <= 1'b0;
-      end else if (!regs_apb_ready_q) begin
-        regs_apb_ready_q <= !req_sync;
-      end
-      if (!alive_sync) begin
-        regs_apb_ack_q <= 1'b0;
-      end else if (access) begin
-        regs_apb_ack_q <= 1'b1;
-      end else if (!req_sync) begin
-        regs_apb_ack_q <= 1'b0;
-      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_apb_ack_q <= 1'b0;
+    end else if (!regs_apb_link_q || !alive_sync) begin
+      regs_apb_ack_q <= 1'b0;
+    end else if (access) begin
+      regs_apb_ack_q <= 1'b1;
+    end else if (!req_sync) begin
+      regs_apb_ack_q <= 1'b0;
     end
   end
 

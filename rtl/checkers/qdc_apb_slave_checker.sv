@@ -10,12 +10,13 @@ module qdc_apb_slave_checker
     input logic                  start,
     input logic                  req_q,
     input logic                  alive_q,
+    input logic                  phase_q,
     input logic                  linked_q,
     input logic                  ack_sync,
-    input logic                  ready_sync,
-    input logic                  down_sync,
-    input logic                  need_low_sync,
-    input logic                  core_up_sync,
+    input logic                  link_sync,
+    input logic                  link_phase_sync,
+    input logic                  sync_valid,
+    input logic                  core_lost,
     input logic                  apb_regs_write_o,
     input logic [APB_ADDR_W-1:0] apb_regs_addr_o,
     input logic [APB_DATA_W-1:0] apb_regs_wdata_o
@@ -38,11 +39,11 @@ module qdc_apb_slave_checker
   // HANDSHAKE
   a_start_when_linked :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on)
-    start |-> linked_q && alive_q && ready_sync && core_up_sync && !ack_sync && !req_q);
+    start |-> linked_q && alive_q && !core_lost && !ack_sync && !req_q);
 
   a_req_held_for_answer :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on)
-    (req_q && !ack_sync && !need_low_sync) |=> req_q);
+    (req_q && !ack_sync && !core_lost) |=> req_q);
 
   a_req_ends_with_response :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $fell(
@@ -62,11 +63,25 @@ module qdc_apb_slave_checker
   a_linked_is_alive :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) linked_q |-> alive_q);
 
-  a_link_after_down :
+  a_alive_after_core_down :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $rose(
       alive_q
   ) |-> $past(
-      down_sync
+      sync_valid && !link_sync && link_phase_sync == phase_q
+  ));
+
+  a_linked_on_own_phase :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $rose(
+      linked_q
+  ) |-> $past(
+      sync_valid && link_sync && link_phase_sync == phase_q
+  ));
+
+  a_phase_flips_on_drop :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $fell(
+      alive_q
+  ) |-> phase_q != $past(
+      phase_q
   ));
 
   // RESPONSE

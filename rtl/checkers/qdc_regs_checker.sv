@@ -22,7 +22,7 @@ module qdc_regs_checker
     input logic                    alive_sync,
     input logic                    access,
     input logic                    regs_apb_ack_q,
-    input logic                    regs_apb_ready_q,
+    input logic                    regs_apb_link_q,
     input logic                    regs_apb_need_low_q,
     input logic                    regs_apb_err_q,
     input logic [  APB_DATA_W-1:0] regs_apb_rdata_q,
@@ -76,9 +76,9 @@ module qdc_regs_checker
   assert property (@(posedge pclk_i) disable iff (!prst_sync_n || !apb_checks_on) pready_o |-> psel_i && penable_i);
 
   // CORE HANDSHAKE
-  a_access_needs_ready :
+  a_access_needs_link :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on)
-    access |-> regs_apb_ready_q && alive_sync && req_sync && !regs_apb_ack_q);
+    access |-> regs_apb_link_q && alive_sync && req_sync && !regs_apb_ack_q);
 
   a_ack_from_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) $rose(
@@ -100,9 +100,9 @@ module qdc_regs_checker
       regs_apb_rdata_q
   ));
 
-  a_ready_only_after_low_seen :
+  a_link_only_after_low_seen :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !core_checks_on) $rose(
-      regs_apb_ready_q
+      regs_apb_link_q
   ) |-> $past(
       alive_sync && !regs_apb_need_low_q && !req_sync
   ));
@@ -119,9 +119,17 @@ module qdc_regs_checker
   logic                  accessed_q;
   logic [           1:0] access_tag_q;
 
+  // A tag two ahead of the last access steps back by one rather than on, so starts that
+  // are never accessed (each abandoned by an APB reset) cannot wrap it around to the tag
+  // of that access.
+  logic [           1:0] next_tag;
+
+  assign next_tag = (request_tag_q == access_tag_q + 2'd2) ? access_tag_q + 2'd1
+                                                            : request_tag_q + 2'd1;
+
   always_ff @(posedge pclk_i) begin
     if (start) begin
-      request_tag_q   <= request_tag_q + 2'd1;
+      request_tag_q   <= next_tag;
       request_write_q <= pwrite_i;
       request_addr_q  <= paddr_i;
       request_wdata_q <= pwdata_i;
