@@ -146,9 +146,17 @@ module qdc_regs_formal
 
   assign start = u_dut.u_apb_slave.start;
 
+  // A tag two ahead of the last access steps back by one rather than on, so starts that
+  // are never accessed (each abandoned by an APB reset) cannot wrap it around to the tag
+  // of that access.
+  logic [1:0] next_tag;
+
+  assign next_tag = (request_tag_q == access_tag_q + 2'd2) ? access_tag_q + 2'd1
+                                                            : request_tag_q + 2'd1;
+
   always_ff @(posedge pclk_i) begin
     if (start) begin
-      request_tag_q   <= request_tag_q + 2'd1;
+      request_tag_q   <= next_tag;
       request_write_q <= pwrite_i;
       request_addr_q  <= paddr_i;
       request_wdata_q <= pwdata_i;

@@ -27,12 +27,7 @@ SIZES = {
 
 # Properties that fail on a real design fault, each with its reason. They run and print
 # their result, and a failure here does not fail the target.
-KNOWN_ISSUES = {
-    "apb_access_not_replayed": "a transfer aborted on a stale ready while the link is rebuilt after a reset "
-    "can still reach the core beside the next request, and the core then takes that request twice",
-    "apb_okay_after_access": "a transfer aborted on a stale ready while the link is rebuilt after a reset "
-    "can still be acknowledged, and its acknowledge gives the next transfer OKAY without its access",
-}
+KNOWN_ISSUES = {}
 
 
 def tasks_of(sby):
