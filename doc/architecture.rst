@@ -300,6 +300,35 @@ SCRUB_POS write becomes a one-cycle ``pos_write`` pulse with the line, registere
 SCRUB_PASSES read the scrub unit's own ``qdc_scrub_status_t``. A write is therefore visible in SCRUB_POS only once the
 scrub unit has taken it.
 
+Before the first request after either reset, the two sides rebuild a link. The APB side holds alive low until the
+core reports that it has seen it low, then raises it and waits for the core to report the link up. It flips its
+phase bit every time it drops alive, and the core returns the phase of the alive level it last acted on beside its
+link status. A status left over from an earlier level therefore never matches, and neither side acts on it. We need
+this because either reset can cut a rebuild short, and without the phase the APB side could link on a status the
+core gave to an alive pulse that had already ended.
+
+======================= ========= ===========================================================================
+signal                  to        meaning
+======================= ========= ===========================================================================
+``apb_regs_req``        core      request, held with its fields until the acknowledge
+``apb_regs_alive``      core      low while the link is rebuilt
+``apb_regs_phase``      core      flips at every drop of alive
+``regs_apb_ack``        APB       acknowledge, with the read data and error held under it
+``regs_apb_link``       APB       the core has seen alive low and then high, with the request low
+``regs_apb_link_phase`` APB       phase of the alive level behind ``regs_apb_link``
+``regs_apb_need_low``   APB       set by a core reset, cleared when the core sees alive low
+``regs_apb_core_up``    APB       the core is out of reset
+======================= ========= ===========================================================================
+
+- After a core reset the core takes no request until it has seen alive low, and its link comes up only while the
+  request is low, so a request raised before the reset is never performed afterwards.
+- The APB side drops alive when it sees ``regs_apb_need_low`` or a low ``regs_apb_core_up``. A request still waiting
+  for its acknowledge then completes with PSLVERR.
+- After an APB reset a request already taken by the core completes there, and the rebuild waits until the core has
+  seen alive low, which also clears its acknowledge.
+- Each side synchronizes the other's levels together with a constant one, and ignores them until that bit arrives
+  after its own reset.
+
 Patrol scrub
 ------------
 

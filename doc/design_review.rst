@@ -126,6 +126,13 @@ RV-7   The directed tests for the forced write mode (SR-1) and medium   Both wri
 RV-8   A WM_HIGH above the 63 host write entries never starts  low      SCHED_WM takes WM_HIGH 1 to 63, WM_LOW below it and  unit: ``slave_errors`` (regs)
        a write batch by itself.                                         MIN_WR_BATCH up to WM_HIGH - WM_LOW, and gives
                                                                         PSLVERR otherwise.
+RV-9   After a reset of either side, the APB side links up on  high     The APB side flips a phase bit whenever it drops     ``make formal``:
+       a ready the core gave to an earlier alive level. It              alive, and the core returns the phase of the alive   ``apb_access_not_replayed``,
+       aborts a transfer with PSLVERR that the core still               level it last acted on beside its link status. Alive ``apb_okay_after_access``; unit:
+       performs, and the next transfer then takes that                  rises and the link comes up only on the present      ``test_regs_unit`` at each pclk period;
+       access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
+       write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
+                                                                        after its own reset.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review
