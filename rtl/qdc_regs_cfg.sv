@@ -259,12 +259,13 @@ module qdc_regs_cfg
   end
 
   // PARTITIONS
-  // The reserve sum follows each staged write, so a commit can be checked
-  // against it without adding sixteen fields in one cycle.
-  qdc_part_cfg_t                     part_staged_q    [NUM_PART];
-  qdc_part_cfg_t                     part_active_q    [NUM_PART];
+  // The reserve sum and the floor check follow each staged write, so a commit can be checked
+  // against them without adding sixteen fields in one cycle.
+  qdc_part_cfg_t                     part_staged_q      [NUM_PART];
+  qdc_part_cfg_t                     part_active_q      [NUM_PART];
   part_cfg_reg_t                     wdata_part;
   logic          [RESERVE_SUM_W-1:0] reserve_sum_q;
+  logic          [     NUM_PART-1:0] floor_above_ceil_q;
   logic                              commit_pending_q;
   logic                              commit_refused_q;
   logic                              commit;
@@ -297,8 +298,16 @@ module qdc_regs_cfg
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      floor_above_ceil_q <= '0;
+    end else if (wr_part_cfg) begin
+      floor_above_ceil_q[part_index] <= wdata_part.floor_pct > wdata_part.ceil_pct;
+    end
+  end
+
   assign commit = commit_pending_q && acct_regs_window_end_i;
-  assign commit_fits = reserve_sum_q <= RESERVE_SUM_W'(RESERVE_SUM_MAX);
+  assign commit_fits = (reserve_sum_q <= RESERVE_SUM_W'(RESERVE_SUM_MAX)) && !(|floor_above_ceil_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

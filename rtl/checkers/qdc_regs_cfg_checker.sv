@@ -1,4 +1,4 @@
-// Assertions for the configuration bank: locked timing, field ranges and partition reserves.
+// Assertions for the configuration bank: locked timing, field ranges and partition settings.
 module qdc_regs_cfg_checker
   import qdc_pkg::*;
 (
@@ -68,5 +68,11 @@ module qdc_regs_cfg_checker
   a_active_reserves_fit :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     active_reserve_sum <= RESERVE_SUM_W'(RESERVE_SUM_MAX));
+
+  for (genvar part = 0; part < NUM_PART; part++) begin : gen_floor
+    a_active_floor_within_ceiling :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      part_cfg_o[part].floor_pct <= part_cfg_o[part].ceil_pct);
+  end
 
 endmodule

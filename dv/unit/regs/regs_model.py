@@ -514,11 +514,15 @@ class RegModel:
     def staged_reserve_sum(self):
         return sum((self.values[f"PART_CFG{part}"] >> 18) & 0x3F for part in range(NUM_PART))
 
+    def staged_floor_above_ceiling(self):
+        words = [self.values[f"PART_CFG{part}"] for part in range(NUM_PART)]
+        return any((word >> 4) & 0x7F > (word >> 11) & 0x7F for word in words)
+
     def window_end(self):
         if not self.commit_pending:
             return
         self.commit_pending = False
-        if self.staged_reserve_sum() <= RESERVE_SUM_MAX:
+        if self.staged_reserve_sum() <= RESERVE_SUM_MAX and not self.staged_floor_above_ceiling():
             self.active = [self.values[f"PART_CFG{part}"] for part in range(NUM_PART)]
             self.commit_refused = False
         else:

@@ -311,6 +311,17 @@ async def partition_commit(dut):
     await env.read(status)
     await env.read(commit)
 
+    # A floor above the ceiling is refused, while a floor equal to it is accepted
+    await env.write(rm.BY_NAME["PART_CFG5"].offset, (255 << 24) | (15 << 18) | (100 << 11) | (40 << 4) | 1)
+    await env.write(rm.BY_NAME["PART_CFG9"].offset, (255 << 24) | (3 << 18) | (30 << 11) | (31 << 4) | 10)
+    assert env.model.staged_floor_above_ceiling()
+    await env.write(commit, 1)
+    await window_end()
+    env.check_outputs()
+    await env.read(status)
+    await env.write(rm.BY_NAME["PART_CFG9"].offset, (255 << 24) | (3 << 18) | (30 << 11) | (30 << 4) | 10)
+    assert not env.model.staged_floor_above_ceiling()
+
     # A write of zero does not start a commit
     await env.write(commit, 0)
     await env.read(commit)
