@@ -30,7 +30,7 @@ module qdc_sched_bank
     output logic            [NUM_BANK-1:0] bank_act_ok_o,
     output logic            [NUM_BANK-1:0] bank_pre_ok_o,
     output logic            [NUM_BANK-1:0] bank_pre_ok_urgent_o,
-    output logic            [NUM_BANK-1:0] bank_ap_ok_o,
+    output logic                           sched_col_ap_o,
     output logic            [NUM_BANK-1:0] bank_idle_s1a_o
 );
 
@@ -74,6 +74,15 @@ module qdc_sched_bank
     end
   end
 
+  // AUTO-PRECHARGE OF THE PICK IN S2
+  // The hit summaries were taken in the cycle of this pick, with the two picks before it masked,
+  // so a request still behind it shows as a second hit. The scrub read brings its own bit.
+  logic [NUM_BANK-1:0] bank_ap_ok;
+  logic                pick_scrub;
+
+  assign pick_scrub = !sched_col_pick_i.write && (sched_col_pick_i.tag.kind == RTAG_SCRUB);
+  assign sched_col_ap_o = pick_scrub ? sched_col_pick_i.ap : bank_ap_ok[sched_col_pick_i.bank];
+
   // PICK MASKS
   // Picks in S2 are masked through the pick flops and picks of the cycle before through the
   // issue lanes, because the queues and the hit bits show an issued command one cycle after
@@ -91,22 +100,32 @@ module qdc_sched_bank
   );
   assign pick_col_bank = bank_onehot(sched_col_pick_i.valid, sched_col_pick_i.bank);
   assign pick_ap_bank = bank_onehot(
-      sched_col_pick_i.valid && sched_col_pick_i.ap, sched_col_pick_i.bank
+      sched_col_pick_i.valid && sched_col_ap_o, sched_col_pick_i.bank
   );
   assign col_mask = pick_row_bank | issue_row_bank | pick_ap_bank | issue_ap_bank;
   assign row_mask = pick_row_bank | issue_row_bank | pick_col_bank;
 
   // HIT STREAK
-  logic [STREAK_W-1:0] streak_q    [NUM_BANK];
+  // The streak counts column picks, so the pick in S2 is added to the count. S1a cannot see the
+  // pick that S1b makes in its own cycle, so with one column left a bank is offered only every
+  // other cycle, and the last pick is never doubled.
+  logic [STREAK_W-1:0] streak_q      [NUM_BANK];
+  logic [NUM_BANK-1:0] col_offered_q;
   logic [NUM_BANK-1:0] cap_reached;
+  logic [NUM_BANK-1:0] cap_col_block;
 
   for (genvar b = 0; b < NUM_BANK; b++) begin : gen_streak
-    logic streak_clear;
-    logic streak_step;
+    logic              streak_clear;
+    logic              streak_step;
+    logic [STREAK_W:0] picks;
+    logic              one_left;
 
     assign streak_clear = !tc_bank_state_i[b].open || issue_row_bank[b] || !bank_miss_s1a_i[b];
-    assign streak_step = issue_col_bank[b] && (streak_q[b] != '1);
-    assign cap_reached[b] = (hit_cap_i != '0) && (streak_q[b] >= hit_cap_i);
+    assign streak_step = pick_col_bank[b] && (streak_q[b] != '1);
+    assign picks = {1'b0, streak_q[b]} + (STREAK_W + 1)'(pick_col_bank[b]);
+    assign one_left = picks == {1'b0, hit_cap_i} - 1'b1;
+    assign cap_reached[b] = (hit_cap_i != '0) && (picks >= {1'b0, hit_cap_i});
+    assign cap_col_block[b] = cap_reached[b] || ((hit_cap_i != '0) && one_left && col_offered_q[b]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -116,6 +135,14 @@ module qdc_sched_bank
       end else if (streak_step) begin
         streak_q[b] <= streak_q[b] + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      col_offered_q <= '0;
+    end else begin
+      col_offered_q <= bank_rd_ok_o | bank_wr_ok_o;
     end
   end
 
@@ -167,15 +194,15 @@ module qdc_sched_bank
           || (rq_bank_hit_any_s1a_i[b] && wq_bank_hit_any_s1a_i[b]);
 
       bank_rd_ok_o[b] = open && tc_bank_state_i[b].rd_ok && !blocked && !col_mask[b]
-          && !cap_reached[b];
+          && !cap_col_block[b];
       bank_wr_ok_o[b] = open && tc_bank_state_i[b].wr_ok && !blocked && !col_mask[b]
-          && !cap_reached[b];
+          && !cap_col_block[b];
       bank_act_ok_o[b] = !open && tc_bank_state_i[b].act_ok && !blocked && !row_mask[b];
       bank_pre_ok_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
           && (!bank_hit_live_s1a_i[b] || cap_reached[b]);
       bank_pre_ok_urgent_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
           && (!bank_hit_urgent_s1a_i[b] || cap_reached[b]);
-      bank_ap_ok_o[b] = auto_precharge_i && !hit_elsewhere;
+      bank_ap_ok[b] = auto_precharge_i && !hit_elsewhere;
     end
   end
 

@@ -14,14 +14,37 @@ module qdc_sched_drain
     input  logic                urgent_read_s1a_i,
     input  logic                write_pending_s1a_i,
     input  logic                fill_pending_s1a_i,
+    input  logic                rd_picked_i,                // RD pick in S2
+    input  logic                wr_picked_i,                // WR pick in S2
     input  logic                rd_issued_i,
     input  logic                wr_issued_i,
-    output logic                write_mode_o
+    output logic                write_mode_o,
+    output logic                write_hold_o                // no WR candidates this cycle
 );
 
   logic                write_mode_q;
   logic                high_entry_q;  // batch entered at the high watermark
-  logic [QCOUNT_W-1:0] batch_count_q;  // WRs of this write batch or RDs of this read phase
+  logic [QCOUNT_W-1:0] batch_count_q;  // WRs picked in this batch or RDs in this read phase
+  logic                rd_in_s3_q;
+  logic                wr_in_s3_q;
+  logic                write_offered_q;
+
+  // PICK COUNT
+  // A pick counts from the cycle it reaches S2 and is taken back in the next cycle if its issue
+  // slot shows empty. The batch ends on resolved picks only, so a dropped last WR is picked again
+  // before the mode turns.
+  logic                pick_step;
+  logic                pick_drop;
+  logic [  QCOUNT_W:0] picks;
+  logic [  QCOUNT_W:0] picks_resolved;
+  logic [  QCOUNT_W:0] picks_offered;
+
+  assign pick_step = write_mode_q ? wr_picked_i : rd_picked_i;
+  assign pick_drop = (batch_count_q != '0)
+      && (write_mode_q ? (wr_in_s3_q && !wr_issued_i) : (rd_in_s3_q && !rd_issued_i));
+  assign picks = {1'b0, batch_count_q} + (QCOUNT_W + 1)'(pick_step);
+  assign picks_resolved = {1'b0, batch_count_q} - (QCOUNT_W + 1)'(pick_drop);
+  assign picks_offered = picks + (QCOUNT_W + 1)'(write_offered_q);
 
   // WATERMARKS
   logic                high_reached;
@@ -34,9 +57,21 @@ module qdc_sched_drain
   assign high_reached = wq_sched_progress_count_i >= wm_high_i;
   assign low_reached = wq_sched_progress_count_i <= wm_low_i;
   assign batch_limit = (wm_high_i > wm_low_i) ? wm_high_i - wm_low_i : '0;
-  assign batch_done = batch_count_q >= batch_limit;
-  assign min_batch_done = !high_entry_q || (batch_count_q >= min_wr_batch_i);
+  assign batch_done = picks_resolved >= {1'b0, batch_limit};
+  assign min_batch_done = !high_entry_q || (picks_resolved >= {1'b0, min_wr_batch_i});
   assign write_side_pending = write_pending_s1a_i || fill_pending_s1a_i;
+
+  // WR HOLD
+  // S1a cannot see the pick that S1b makes in its own cycle, so WR candidates are held back
+  // while that pick could be the last of the batch. Only flops feed the hold.
+  logic length_end_near;
+  logic urgent_end_near;
+
+  assign length_end_near = read_pending_s1a_i && !wq_sched_force_write_i
+      && (picks_offered >= {1'b0, batch_limit});
+  assign urgent_end_near = urgent_read_s1a_i
+      && (!high_entry_q || (picks_offered >= {1'b0, min_wr_batch_i}));
+  assign write_hold_o = write_mode_q && (length_end_near || urgent_end_near);
 
   // MODE CHANGES
   // The high watermark re-enters write mode only after a read phase as long as a write batch,
@@ -54,9 +89,10 @@ module qdc_sched_drain
           || (read_pending_s1a_i && !wq_sched_force_write_i && (low_reached || batch_done)));
 
   // BATCH COUNT
-  logic batch_step;
+  // The count stops one short of its top, so that adding the pick in S2 cannot wrap.
+  logic [QCOUNT_W:0] count_next;
 
-  assign batch_step = (write_mode_q ? wr_issued_i : rd_issued_i) && (batch_count_q != '1);
+  assign count_next = picks - (QCOUNT_W + 1)'(pick_drop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -75,8 +111,20 @@ module qdc_sched_drain
       write_mode_q  <= 1'b0;
       high_entry_q  <= 1'b0;
       batch_count_q <= '0;
-    end else if (batch_step) begin
-      batch_count_q <= batch_count_q + 1'b1;
+    end else if (count_next < (QCOUNT_W + 1)'({QCOUNT_W{1'b1}})) begin
+      batch_count_q <= count_next[QCOUNT_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_in_s3_q      <= 1'b0;
+      wr_in_s3_q      <= 1'b0;
+      write_offered_q <= 1'b0;
+    end else begin
+      rd_in_s3_q      <= rd_picked_i;
+      wr_in_s3_q      <= wr_picked_i;
+      write_offered_q <= write_mode_q && !write_hold_o;
     end
   end
 

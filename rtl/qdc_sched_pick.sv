@@ -13,7 +13,6 @@ module qdc_sched_pick
     input  logic             [NUM_PART-1:0]               col_has_two_s1a_i,
     input  logic             [   DEPTH-1:0]               act_oldest_s1a_i,
     input  logic             [   DEPTH-1:0]               pre_oldest_s1a_i,
-    input  logic             [   DEPTH-1:0]               ap_s1a_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_col_pick_t                                 sched_col_pick_i,
@@ -132,7 +131,6 @@ module qdc_sched_pick
 
       if (col_win[j]) begin
         col_pick_o.valid |= 1'b1;
-        col_pick_o.ap |= ap_s1a_i[j];
         col_pick_o.idx |= RQ_IDX_W'(j);
         col_pick_o.bank |= entry_i[j].bank;
         col_pick_o.row |= entry_i[j].row;

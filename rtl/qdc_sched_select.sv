@@ -12,6 +12,7 @@ module qdc_sched_select
     input  logic                            write_mode_i,
     input  qdc_sched_entry_t                entry_i             [DEPTH],
     input  logic             [   DEPTH-1:0] older_same_part_i   [DEPTH],
+    input  logic             [   DEPTH-1:0] locked_i,
     input  logic             [NUM_PART-1:0] part_capped_i,
     input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  logic             [NUM_PART-1:0] part_urgent_i,
@@ -19,7 +20,6 @@ module qdc_sched_select
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_i,
-    input  logic             [NUM_BANK-1:0] bank_ap_ok_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_col_pick_t                   sched_col_pick_i,
@@ -31,7 +31,6 @@ module qdc_sched_select
     output logic             [NUM_PART-1:0] col_has_two_s1a_o,
     output logic             [   DEPTH-1:0] act_oldest_s1a_o,
     output logic             [   DEPTH-1:0] pre_oldest_s1a_o,
-    output logic             [   DEPTH-1:0] ap_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_live_s1a_o,
     output logic             [NUM_BANK-1:0] bank_urgent_s1a_o,
     output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
@@ -76,7 +75,6 @@ module qdc_sched_select
   logic [DEPTH-1:0] hit_valid;
   logic [DEPTH-1:0] hit_live;
   logic [DEPTH-1:0] miss_live;
-  logic [DEPTH-1:0] ap_entry;
   logic [RANK_W-1:0] rank[DEPTH];
   logic [NUM_BANK-1:0] bank_onehot[DEPTH];
   logic [NUM_PART-1:0] part_onehot[DEPTH];
@@ -94,20 +92,22 @@ module qdc_sched_select
         && (WRITE_QUEUE || (j != SCRUB_IDX) || (entry_i[j].tag.kind != RTAG_SCRUB));
     assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
     assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
-    assign capped[j] = |(part_capped_i & part_onehot[j]);
+    // A locked entry already had its WR picked, so the cap and the ACT limit no longer hold it.
+    assign capped[j] = |(part_capped_i & part_onehot[j]) && !locked_i[j];
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
-    assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]);
+    assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]) && !locked_i[j];
     assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
 
-    assign col_cand[j] = wants && entry_i[j].hit && bank_col_ok_i[bank] && !entry_mask[j];
-    assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank];
-    assign pre_cand[j] = wants && !entry_i[j].hit
+    assign col_cand[j] = wants && !capped[j] && entry_i[j].hit && bank_col_ok_i[bank]
+        && !entry_mask[j];
+    // An ACT-limited partition's PRE would only close a row it cannot reopen.
+    assign act_cand[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank];
+    assign pre_cand[j] = wants && !held[j] && !entry_i[j].hit
         && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
 
     assign hit_valid[j] = entry_valid[j] && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
     assign miss_live[j] = entry_valid[j] && !entry_i[j].hit && direction_ok[j] && !capped[j];
-    assign ap_entry[j] = bank_ap_ok_i[bank];
   end
 
   // OLDEST PER PARTITION
@@ -228,7 +228,7 @@ module qdc_sched_select
 
   always_comb begin
     for (int j = 0; j < DEPTH; j++) begin
-      hit_valid_rows[j]  = hit_valid[j] ? bank_onehot[j] : '0;
+      hit_valid_rows[j]  = (hit_valid[j] && !entry_mask[j]) ? bank_onehot[j] : '0;
       hit_live_rows[j]   = hit_live[j] ? bank_onehot[j] : '0;
       hit_urgent_rows[j] = (hit_live[j] && urgent[j]) ? bank_onehot[j] : '0;
       miss_rows[j]       = miss_live[j] ? bank_onehot[j] : '0;
@@ -302,7 +302,6 @@ module qdc_sched_select
       col_has_two_s1a_o <= '0;
       act_oldest_s1a_o <= '0;
       pre_oldest_s1a_o <= '0;
-      ap_s1a_o <= '0;
       bank_hit_live_s1a_o <= '0;
       bank_urgent_s1a_o <= '0;
       bank_miss_s1a_o <= '0;
@@ -319,7 +318,6 @@ module qdc_sched_select
       col_has_two_s1a_o <= col_has_two;
       act_oldest_s1a_o <= act_oldest;
       pre_oldest_s1a_o <= pre_oldest;
-      ap_s1a_o <= ap_entry;
       bank_hit_live_s1a_o <= bank_hit_live;
       bank_urgent_s1a_o <= bank_urgent;
       bank_miss_s1a_o <= bank_miss;

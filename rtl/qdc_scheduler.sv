@@ -53,11 +53,9 @@ module qdc_scheduler
   // PARTITION ORDER
   // Positions are compared with the partition number as tie-break, so the order stays total
   // even if the order vector is not a permutation.
-  logic [NUM_PART-1:0][PART_W-1:0] part_position;
+  logic [NUM_PART-1:0][  PART_W-1:0] part_position;
   logic [NUM_PART-1:0][NUM_PART-1:0] part_ahead;
   logic [NUM_PART-1:0][NUM_PART-1:0] part_ahead_s1a_q;
-  logic [NUM_PART-1:0] part_capped_s1a_q;
-  logic [NUM_PART-1:0] part_act_limited_s1a_q;
 
   always_comb begin
     part_position = '0;
@@ -75,17 +73,14 @@ module qdc_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       part_ahead_s1a_q <= '0;
-      part_capped_s1a_q <= '0;
-      part_act_limited_s1a_q <= '0;
     end else begin
       part_ahead_s1a_q <= part_ahead;
-      part_capped_s1a_q <= part_order_i.capped;
-      part_act_limited_s1a_q <= part_order_i.act_limited;
     end
   end
 
   // DIRECTION
   logic write_mode;
+  logic write_hold;
   logic rq_host_pending_s1a;
   logic rq_row_has_s1a;
   logic wq_row_has_s1a;
@@ -108,9 +103,12 @@ module qdc_scheduler
       .urgent_read_s1a_i        (rq_urgent_pending_s1a | wq_urgent_pending_s1a),
       .write_pending_s1a_i      (wq_host_pending_s1a),
       .fill_pending_s1a_i       (rq_fill_pending_s1a | wq_fill_pending_s1a),
+      .rd_picked_i              (sched_col_pick_q.valid && !sched_col_pick_q.write),
+      .wr_picked_i              (sched_col_pick_q.valid && sched_col_pick_q.write),
       .rd_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD),
       .wr_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR),
-      .write_mode_o             (write_mode)
+      .write_mode_o             (write_mode),
+      .write_hold_o             (write_hold)
   );
 
   // BANK STATE
@@ -119,7 +117,7 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] bank_act_ok;
   logic [NUM_BANK-1:0] bank_pre_ok;
   logic [NUM_BANK-1:0] bank_pre_ok_urgent;
-  logic [NUM_BANK-1:0] bank_ap_ok;
+  logic                sched_col_ap;
   logic [NUM_BANK-1:0] bank_idle_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_live_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_urgent_s1a;
@@ -155,9 +153,26 @@ module qdc_scheduler
       .bank_act_ok_o          (bank_act_ok),
       .bank_pre_ok_o          (bank_pre_ok),
       .bank_pre_ok_urgent_o   (bank_pre_ok_urgent),
-      .bank_ap_ok_o           (bank_ap_ok),
+      .sched_col_ap_o         (sched_col_ap),
       .bank_idle_s1a_o        (bank_idle_s1a)
   );
+
+  // LOCKED WRITE ENTRIES
+  // Copy of the write queue's lock bits. A WR pick that S2 dropped leaves its entry locked, and the
+  // entry is picked again whatever the cap, because a read waiting on its successor would
+  // otherwise hold write mode until the window ends.
+  logic [WQ_DEPTH-1:0] wq_locked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_locked_q <= '0;
+    end else begin
+      for (int j = 0; j < WQ_DEPTH; j++) begin
+        wq_locked_q[j] <= (wq_locked_q[j] || (sched_col_pick_q.valid && sched_col_pick_q.write
+            && (sched_col_pick_q.idx == RQ_IDX_W'(j)))) && wq_sched_entry_i[j].valid;
+      end
+    end
+  end
 
   // S1A CANDIDATES
   logic [RQ_DEPTH-1:0] rq_col_oldest_s1a;
@@ -166,14 +181,12 @@ module qdc_scheduler
   logic [NUM_PART-1:0] rq_col_has_two_s1a;
   logic [RQ_DEPTH-1:0] rq_act_oldest_s1a;
   logic [RQ_DEPTH-1:0] rq_pre_oldest_s1a;
-  logic [RQ_DEPTH-1:0] rq_ap_s1a;
   logic [WQ_DEPTH-1:0] wq_col_oldest_s1a;
   logic [WQ_DEPTH-1:0] wq_col_second_s1a;
   logic [NUM_PART-1:0] wq_col_has_s1a;
   logic [NUM_PART-1:0] wq_col_has_two_s1a;
   logic [WQ_DEPTH-1:0] wq_act_oldest_s1a;
   logic [WQ_DEPTH-1:0] wq_pre_oldest_s1a;
-  logic [WQ_DEPTH-1:0] wq_ap_s1a;
 
   qdc_sched_select #(
       .DEPTH      (RQ_DEPTH),
@@ -185,6 +198,7 @@ module qdc_scheduler
       .write_mode_i        (write_mode),
       .entry_i             (rq_sched_entry_i),
       .older_same_part_i   (rq_sched_older_same_part_i),
+      .locked_i            ('0),
       .part_capped_i       (part_order_i.capped),
       .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
@@ -192,7 +206,6 @@ module qdc_scheduler
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
       .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
-      .bank_ap_ok_i        (bank_ap_ok),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
       .col_oldest_s1a_o    (rq_col_oldest_s1a),
@@ -201,7 +214,6 @@ module qdc_scheduler
       .col_has_two_s1a_o   (rq_col_has_two_s1a),
       .act_oldest_s1a_o    (rq_act_oldest_s1a),
       .pre_oldest_s1a_o    (rq_pre_oldest_s1a),
-      .ap_s1a_o            (rq_ap_s1a),
       .bank_hit_live_s1a_o (rq_bank_hit_live_s1a),
       .bank_urgent_s1a_o   (rq_bank_hit_urgent_s1a),
       .bank_miss_s1a_o     (rq_bank_miss_s1a),
@@ -223,14 +235,14 @@ module qdc_scheduler
       .write_mode_i        (write_mode),
       .entry_i             (wq_sched_entry_i),
       .older_same_part_i   (wq_sched_older_same_part_i),
+      .locked_i            (wq_locked_q),
       .part_capped_i       (part_order_i.capped),
       .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
-      .bank_col_ok_i       (bank_wr_ok),
+      .bank_col_ok_i       (bank_wr_ok & ~{NUM_BANK{write_hold}}),
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
       .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
-      .bank_ap_ok_i        (bank_ap_ok),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
       .col_oldest_s1a_o    (wq_col_oldest_s1a),
@@ -239,7 +251,6 @@ module qdc_scheduler
       .col_has_two_s1a_o   (wq_col_has_two_s1a),
       .act_oldest_s1a_o    (wq_act_oldest_s1a),
       .pre_oldest_s1a_o    (wq_pre_oldest_s1a),
-      .ap_s1a_o            (wq_ap_s1a),
       .bank_hit_live_s1a_o (wq_bank_hit_live_s1a),
       .bank_urgent_s1a_o   (wq_bank_hit_urgent_s1a),
       .bank_miss_s1a_o     (wq_bank_miss_s1a),
@@ -314,7 +325,6 @@ module qdc_scheduler
       .col_has_two_s1a_i   (rq_col_has_two_s1a),
       .act_oldest_s1a_i    (rq_act_oldest_s1a),
       .pre_oldest_s1a_i    (rq_pre_oldest_s1a),
-      .ap_s1a_i            (rq_ap_s1a),
       .sched_col_pick_i    (sched_col_pick_q),
       .sched_row_pick_i    (sched_row_pick_q),
       .col_substitute_o    (rq_col_substitute),
@@ -341,7 +351,6 @@ module qdc_scheduler
       .col_has_two_s1a_i   (wq_col_has_two_s1a),
       .act_oldest_s1a_i    (wq_act_oldest_s1a),
       .pre_oldest_s1a_i    (wq_pre_oldest_s1a),
-      .ap_s1a_i            (wq_ap_s1a),
       .sched_col_pick_i    (sched_col_pick_q),
       .sched_row_pick_i    (sched_row_pick_q),
       .col_substitute_o    (wq_col_substitute),
@@ -358,7 +367,8 @@ module qdc_scheduler
   );
 
   // S1B PARTITION CHOICE
-  // Within the winning partition a write-queue entry goes before a fill read.
+  // S1a has already left out capped partitions, and ACT-limited ones from the row picks. Within
+  // the winning partition a write-queue entry goes before a fill read.
   logic [NUM_PART-1:0] col_first;
   logic [NUM_PART-1:0] act_first            [NUM_RANK];
   logic [NUM_PART-1:0] pre_first;
@@ -369,13 +379,13 @@ module qdc_scheduler
   logic [NUM_PART-1:0] wq_col_has_effective;
 
   qdc_sched_first u_col_first (
-      .has_i  ((rq_col_has | wq_col_has) & ~part_capped_s1a_q),
+      .has_i  (rq_col_has | wq_col_has),
       .ahead_i(part_ahead_s1a_q),
       .first_o(col_first_plain)
   );
 
   qdc_sched_first u_col_first_substitute (
-      .has_i  ((rq_col_has_substitute | wq_col_has_substitute) & ~part_capped_s1a_q),
+      .has_i  (rq_col_has_substitute | wq_col_has_substitute),
       .ahead_i(part_ahead_s1a_q),
       .first_o(col_first_substitute)
   );
@@ -386,7 +396,7 @@ module qdc_scheduler
 
   for (genvar r = 0; r < NUM_RANK; r++) begin : gen_act_first
     qdc_sched_first u_act_first (
-        .has_i  ((rq_act_has[r] | wq_act_has[r]) & ~part_capped_s1a_q & ~part_act_limited_s1a_q),
+        .has_i  (rq_act_has[r] | wq_act_has[r]),
         .ahead_i(part_ahead_s1a_q),
         .first_o(act_first[r])
     );
@@ -395,9 +405,8 @@ module qdc_scheduler
     assign rq_act_select[r] = act_first[r] & ~wq_act_has[r];
   end
 
-  // An ACT-limited partition's PRE would only close a row it cannot reopen.
   qdc_sched_first u_pre_first (
-      .has_i  ((rq_pre_has | wq_pre_has) & ~part_capped_s1a_q & ~part_act_limited_s1a_q),
+      .has_i  (rq_pre_has | wq_pre_has),
       .ahead_i(part_ahead_s1a_q),
       .first_o(pre_first)
   );
@@ -427,8 +436,7 @@ module qdc_scheduler
       scrub_bank_last |= sched_row_pick_q[lane].valid
           && (sched_row_pick_q[lane].bank == scrub_entry.bank);
     end
-    scrub_col_go = scrub_col_s1a && !scrub_col_last
-        && !(|((rq_col_has_s1a | wq_col_has_s1a) & ~part_capped_s1a_q));
+    scrub_col_go = scrub_col_s1a && !scrub_col_last && !(|(rq_col_has_s1a | wq_col_has_s1a));
     scrub_row_go = (scrub_act_s1a || scrub_pre_s1a) && !scrub_bank_last
         && !rq_row_has_s1a && !wq_row_has_s1a;
 
@@ -588,7 +596,12 @@ module qdc_scheduler
     end
   end
 
-  assign sched_col_pick_o = sched_col_pick_q;
+  // OUTPUTS
+  // The auto-precharge bit of the column pick is settled in S2 by the bank unit.
+  always_comb begin
+    sched_col_pick_o    = sched_col_pick_q;
+    sched_col_pick_o.ap = sched_col_ap;
+  end
   assign sched_row_pick_o = sched_row_pick_q;
 
 endmodule

@@ -166,6 +166,25 @@ module qdc_scheduler_checker
     end
   end
 
+  // LOCKED WRITE ENTRIES
+  // An entry whose WR was picked stays locked while it is valid, and may be picked again while its
+  // partition is capped or ACT-limited.
+  logic [WQ_DEPTH-1:0] locked;
+  logic [WQ_DEPTH-1:0] locked_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked   <= '0;
+      locked_q <= '{default: '0};
+    end else begin
+      for (int j = 0; j < WQ_DEPTH; j++) begin
+        locked[j] <= (locked[j] || (col.valid && col.write && (col.idx == RQ_IDX_W'(j))))
+            && wq_sched_entry_i[j].valid;
+      end
+      locked_q <= '{locked, locked_q[0]};
+    end
+  end
+
   // ONE COLUMN PICK
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !(rq_col_valid_i && wq_col_valid_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(rq_col_win_i));
@@ -238,7 +257,8 @@ module qdc_scheduler_checker
   ) |-> col.tag.kind == RTAG_FILL);
 
   // PARTITION AND REFRESH GATES
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid |-> !capped_q[1][col.part]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      col.valid && !(col.write && locked_q[1][col.idx[WQ_IDX_W-1:0]]) |-> !capped_q[1][col.part]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid |-> !block_q[1][col.bank]);
@@ -246,8 +266,8 @@ module qdc_scheduler_checker
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && !row[lane].pre
-        |-> !act_limited_q[1][row[lane].part]
-            && !capped_q[1][row[lane].part]
+        |-> ((row[lane].write && locked_q[1][row[lane].idx[WQ_IDX_W-1:0]])
+             || (!act_limited_q[1][row[lane].part] && !capped_q[1][row[lane].part]))
             && !block_q[1][row[lane].bank]);
   end
 
