@@ -111,13 +111,33 @@ Scheduling and timing
 ---------------------
 
 S1a computes candidates from registered state, S1b picks, S2 in the timing checker issues, and S3 registers the
-commands. The column pick takes the first partition in the partition order that has a candidate, and within it
-the oldest candidate, found with a registered "older and same partition" matrix per queue. The two row picks are an
-ACT and a PRE, or two ACTs on different ranks. A PRE that would close a row with pending hits of an earlier partition
-waits, unless the bank's hit streak has reached HIT_CAP. At the cap the bank's column candidates are removed until
-its PRE has gone. Write mode starts at WM_HIGH counted over entries that can make progress, when no read is
-eligible, or when the write queue forces it. It ends at WM_LOW, after WM_HIGH - WM_LOW WRs, or when no write can be
-picked. A batch entered at WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it.
+commands. The column pick takes the first partition in the partition order that has a candidate, and within it the
+oldest candidate, found with a registered "older and same partition" matrix per queue. S1a already leaves out the
+candidates of capped partitions, and the row candidates of ACT-limited ones, so S1b only chooses among partitions.
+The two row picks are an ACT and a PRE, or two ACTs on different ranks. A PRE that would close a row with pending
+hits in the current direction waits, unless the bank's hit streak has reached HIT_CAP. For an urgent partition only
+hits of urgent partitions count. At the cap the bank's column candidates are removed until its PRE has gone. Write
+mode starts at WM_HIGH counted over entries that can make progress, when no read is eligible, or when the write
+queue forces it. While reads wait, WM_HIGH starts a batch only after a read phase of WM_HIGH - WM_LOW RDs, which
+keeps a saturating write stream from taking every turn. A batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs while
+reads wait, and when no write can be picked. A batch entered at WM_HIGH sends at least MIN_WR_BATCH WRs before an
+urgent read can end it.
+
+Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
+picks rather than issued commands:
+
+- A pick counts from the cycle it reaches S2. S1a cannot see the pick that S1b makes in the same cycle, so when one
+  pick is left, a bank's column candidates, or the write queue's WR candidates, are offered only every other cycle.
+  The last pick is never doubled, at the cost of at most one idle cycle.
+- The batch count takes back a pick that S2 dropped once its issue slot shows empty. The hit streak keeps it, which
+  can end a streak one column command early.
+- The auto-precharge bit of a column pick is set in S2, from row-hit summaries taken in the cycle of the pick with
+  the two picks before it masked. A second hit on the bank then means a request that still needs its command. The
+  bit passes a 64-to-1 multiplexer after the S1b flops, and S1a masks the bank from the same signal.
+
+The scheduler keeps its own copy of the write queue's lock bits, set by a WR pick and cleared when the entry leaves
+the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
+before its partition reached the ceiling is picked again in the same window (TR-2).
 
 The timing checker holds 64 bank machines, two rank timers and the data-bus state. Each resource keeps a registered
 4-bit earliest-slot code per command type for the next cycle. S2 takes each pick's slot as the largest code of its

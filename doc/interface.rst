@@ -335,8 +335,8 @@ WO registers read as zero. Every register above 0x0FC resets to zero. Writes to 
 words give PSLVERR, as do counter words with c above 5 and offsets 0x130 to 0x1FC, 0x204 to 0x3FC and from 0x800.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
-accounting-window boundary. A commit whose reserves add up to more than 60 is discarded and sets
-STATUS.COMMIT_REFUSED, which the next successful commit clears.
+accounting-window boundary. A commit whose reserves add up to more than 60, or in which any partition's FLOOR_PCT
+is above its CEIL_PCT, is discarded and sets STATUS.COMMIT_REFUSED, which the next successful commit clears.
 
 Partition reserves
 ~~~~~~~~~~~~~~~~~~
@@ -420,11 +420,17 @@ are visible at the slot interface, and tests may rely on them.
   command to it and no queued request for that row. In auto-precharge mode a RD or WR carries auto-precharge when no
   other queued request targets the same row.
 - Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
-  that bank waited, the bank takes no further column command until it has been precharged.
+  that bank waited, the bank takes no further column command until it has been precharged. A column command that
+  was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP.
 - Writes drain in batches. A batch starts when the writes that can make progress reach WM_HIGH, when no read can be
-  served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. It ends
-  at WM_LOW, after WM_HIGH - WM_LOW WRs, when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when a read
-  of an urgent partition waits. A read that depends on an unsent write therefore never waits behind read traffic.
+  served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read
+  that depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH
+  starts only once WM_HIGH - WM_LOW RDs have gone since CTRL.ENABLE was set or since the last batch ended, so a
+  saturating write stream still leaves the reads a share of the bus.
+- While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch also ends when no write can be
+  picked, or, once MIN_WR_BATCH WRs have gone, when a read of an urgent partition waits.
+- A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
+  once. A read that waits on the write's line therefore never waits for the end of the window.
 
 
 Partition accounting
