@@ -148,10 +148,10 @@ TR-1   Reads hang after a fatal PHY error. A read queued       high     No hang 
        without its RD, a read waiting on a successor entry and          completes with SLVERR in ID order. The interface now ``test_fatal_error_reads_of_one_bank``;
        every AR taken after the error have no path to an R              states it, and after the error cap and ACT limit no  top: ``test_reads_after_phy_fatal``,
        beat, so their IDs block for good.                               longer clear a rd_part_ready bit.                    ``test_capped_read_credit_after_phy_fatal``
-TR-2   A locked entry whose WR pick S2 dropped is capped       high     Not fixed. A locked entry's WR should be treated as  not covered; README known issues
-       before it is picked again. A read waiting on its                 already picked and ignore cap and ACT limit.
-       successor forces write mode to the window's end, and
-       reads of every partition stall.
+TR-2   A locked entry whose WR pick S2 dropped is capped       high     A locked entry's WR is picked again despite the cap  not covered by a directed test
+       before it is picked again. A read waiting on its                 and the ACT limit. The scheduler keeps its own copy
+       successor forces write mode to the window's end, and             of the lock bits, set by the WR pick and cleared
+       reads of every partition stall.                                  when the entry leaves.
 TR-3   RH_THRESHOLD 1 with tRCD 48. Every ACT makes its bank   high     RH_THRESHOLD starts at 2, so the ACT that opens a    unit: ``slave_errors`` (regs); top:
        pending, the read's RD is masked, RFMsb clears the bit           row for its first read never makes the bank pending. ``test_rh_threshold_two``
        and the next ACT sets it again. The read never returns.          The rule applies from the sixth cycle after the ACT
@@ -173,9 +173,9 @@ TR-7   A core reset a few cycles after an RD. The burst        medium   Read bur
        arrives after the reset has ended, none is due, so               core reset, so a stale burst is dropped without an   ``test_phy_fatal_early_and_unexpected``;
        PHY_FATAL is set at once and stays until the next core           error.                                               top: ``test_short_core_reset``
        reset.
-TR-8   A partition that is urgent but cannot be served (capped medium   A capped or ACT-limited partition is never urgent.   not covered by a directed test
-       with FLOOR_PCT above CEIL_PCT, or ACT-limited with only          Refusing a commit with FLOOR_PCT above CEIL_PCT is
-       row misses) ends every write batch after MIN_WR_BATCH            not built.
+TR-8   A partition that is urgent but cannot be served (capped medium   A capped or ACT-limited partition is never urgent.   unit: ``partition_commit`` (regs) for the
+       with FLOOR_PCT above CEIL_PCT, or ACT-limited with only          A commit with FLOOR_PCT above CEIL_PCT is refused    refused commit. The urgent rule has no
+       row misses) ends every write batch after MIN_WR_BATCH            and sets STATUS.COMMIT_REFUSED.                      directed test.
        WRs, so batches shrink from 24 to 8.
 TR-9   A commit lowers CEIL_PCT from 100 to 0. For one or two  low      The interface bound is 8 cycles of charges.          top: ``test_reconfigure_at_ceiling``,
        cycles after the boundary the registered product is the                                                               ``test_ceiling_beside_normal_partition``
