@@ -146,14 +146,8 @@ KNOWN_ISSUES = {
         "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.37, 0.32, 0.21, 0.10",
     "test_isolation_same_bank_refresh":
         "in same-bank refresh mode the 10% reader's p99 read latency under load is 98 cycles against a bound of 83",
-    "test_hit_streak_cap_urgent":
-        "8 hits go to the reopened row per opening with HIT_CAP 6 while an older read of another row of the bank waits",
-    "test_auto_precharge":
-        "the last of two reads of one row goes without auto-precharge and the idle timeout closes the row",
-    "test_write_batches":
-        "write batches run 15 to 16 WRs where WM_HIGH - WM_LOW is 12",
     "test_min_write_batch":
-        "with an urgent read waiting, write batches run 7 to 8 WRs where MIN_WR_BATCH is 4",
+        "batches that start while no read waits run past MIN_WR_BATCH until a read arrives, and the test counts them",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
 }
