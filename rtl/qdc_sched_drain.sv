@@ -24,6 +24,7 @@ module qdc_sched_drain
 
   logic                write_mode_q;
   logic                high_entry_q;  // batch entered at the high watermark
+  logic                long_entry_q;  // batch entered after a long read phase
   logic [QCOUNT_W-1:0] batch_count_q;  // WRs picked in this batch or RDs in this read phase
   logic                rd_in_s3_q;
   logic                wr_in_s3_q;
@@ -76,17 +77,23 @@ module qdc_sched_drain
   // MODE CHANGES
   // The high watermark re-enters write mode only after a read phase as long as a write batch,
   // because a saturating write stream would otherwise leave the reads one cycle per batch.
+  // Writes left below the high watermark get a batch after 2 x WM_HIGH RDs, which runs past the
+  // low watermark, so a saturating read stream cannot hold them for good.
   // A forced drain ignores the watermarks so that it does not turn around every cycle while
   // reads are queued, but it still yields to an urgent read.
   logic enter_write;
   logic leave_write;
+  logic reads_long;
+
+  assign reads_long = picks_resolved >= {wm_high_i, 1'b0};
 
   assign enter_write = !write_mode_q && write_side_pending
       && ((high_reached && (batch_done || !read_pending_s1a_i)) || wq_sched_force_write_i
-          || (!read_pending_s1a_i && write_pending_s1a_i));
+          || (!read_pending_s1a_i && write_pending_s1a_i) || (write_pending_s1a_i && reads_long));
   assign leave_write = write_mode_q
       && (!write_side_pending || (urgent_read_s1a_i && min_batch_done)
-          || (read_pending_s1a_i && !wq_sched_force_write_i && (low_reached || batch_done)));
+          || (read_pending_s1a_i && !wq_sched_force_write_i
+              && ((low_reached && !long_entry_q) || batch_done)));
 
   // BATCH COUNT
   // The count stops one short of its top, so that adding the pick in S2 cannot wrap.
@@ -98,18 +105,22 @@ module qdc_sched_drain
     if (!rst_ni) begin
       write_mode_q  <= 1'b0;
       high_entry_q  <= 1'b0;
+      long_entry_q  <= 1'b0;
       batch_count_q <= '0;
     end else if (!enable_i) begin
       write_mode_q  <= 1'b0;
       high_entry_q  <= 1'b0;
+      long_entry_q  <= 1'b0;
       batch_count_q <= '0;
     end else if (enter_write) begin
       write_mode_q  <= 1'b1;
       high_entry_q  <= high_reached;
+      long_entry_q  <= !high_reached && reads_long && !wq_sched_force_write_i;
       batch_count_q <= '0;
     end else if (leave_write) begin
       write_mode_q  <= 1'b0;
       high_entry_q  <= 1'b0;
+      long_entry_q  <= 1'b0;
       batch_count_q <= '0;
     end else if (count_next < (QCOUNT_W + 1)'({QCOUNT_W{1'b1}})) begin
       batch_count_q <= count_next[QCOUNT_W-1:0];
