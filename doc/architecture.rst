@@ -119,9 +119,10 @@ hits in the current direction waits, unless the bank's hit streak has reached HI
 hits of urgent partitions count. At the cap the bank's column candidates are removed until its PRE has gone. Write
 mode starts at WM_HIGH counted over entries that can make progress, when no read is eligible, or when the write
 queue forces it. While reads wait, WM_HIGH starts a batch only after a read phase of WM_HIGH - WM_LOW RDs, which
-keeps a saturating write stream from taking every turn. A batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs while
-reads wait, and when no write can be picked. A batch entered at WM_HIGH sends at least MIN_WR_BATCH WRs before an
-urgent read can end it.
+keeps a saturating write stream from taking every turn. Writes left below WM_HIGH get a batch after a read phase of
+2 x WM_HIGH RDs, and that batch runs past WM_LOW, so a saturating read stream cannot hold them for good. A batch
+ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. A batch entered at
+WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it.
 
 Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
 picks rather than issued commands:

@@ -426,9 +426,11 @@ are visible at the slot interface, and tests may rely on them.
   served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read
   that depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH
   starts only once WM_HIGH - WM_LOW RDs have gone since CTRL.ENABLE was set or since the last batch ended, so a
-  saturating write stream still leaves the reads a share of the bus.
-- While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch also ends when no write can be
-  picked, or, once MIN_WR_BATCH WRs have gone, when a read of an urgent partition waits.
+  saturating write stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once
+  2 x WM_HIGH RDs have gone since then, so they never wait for good behind a saturating read stream.
+- While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch started after 2 x WM_HIGH RDs
+  does not end at WM_LOW. A batch also ends when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when
+  a read of an urgent partition waits.
 - A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
   once. A read that waits on the write's line therefore never waits for the end of the window.
 
