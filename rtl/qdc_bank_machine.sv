@@ -20,6 +20,8 @@ module qdc_bank_machine
     input  logic               close_i,
     input  logic [TIMER_W-1:0] close_act_value_i,
     input  logic [ CODE_W-1:0] close_act_code_i,
+    input  logic [TIMER_W-1:0] close_ref_value_i,      // precharge + tRP
+    input  logic [ CODE_W-1:0] close_ref_code_i,
     // RD or WR, PRE and reopen timers already merged
     input  logic               column_i,
     input  logic [TIMER_W-1:0] column_pre_value_i,
@@ -46,7 +48,8 @@ module qdc_bank_machine
     output logic [  ROW_W-1:0] row_next_o,
     output logic [ CODE_W-1:0] act_code_next_o,
     output logic [ CODE_W-1:0] pre_code_next_o,
-    output logic [ CODE_W-1:0] cas_code_next_o
+    output logic [ CODE_W-1:0] cas_code_next_o,
+    output logic [ CODE_W-1:0] ref_code_next_o
 );
 
   logic open_q;
@@ -156,6 +159,46 @@ module qdc_bank_machine
       .decay_value_o(reopen_decay_o),
       .decay_code_o (reopen_decay_code_o),
       .next_code_o  ()
+  );
+
+  // REFRESH TIMER
+  // Earliest REF or RFM clock, tRP after the bank's last precharge. Unlike the ACT timer it
+  // leaves out tRC, which a refresh does not have to wait for.
+  logic [TIMER_W-1:0] ref_decay;
+  logic [ CODE_W-1:0] ref_decay_code;
+  logic               ref_timer_load;
+  logic               maint_keeps_ref;
+  logic [TIMER_W-1:0] ref_timer_value;
+  logic [ CODE_W-1:0] ref_timer_code;
+
+  assign maint_keeps_ref = ref_decay >= maint_act_value_i;
+  assign ref_timer_load  = close_i || maint_close_i;
+  always_comb begin
+    if (close_i) begin
+      ref_timer_value = close_ref_value_i;
+      ref_timer_code  = close_ref_code_i;
+    end else if (maint_keeps_ref) begin
+      ref_timer_value = ref_decay;
+      ref_timer_code  = ref_decay_code;
+    end else begin
+      ref_timer_value = maint_act_value_i;
+      ref_timer_code  = maint_act_code_i;
+    end
+  end
+
+  qdc_slot_timer #(
+      .WIDTH(TIMER_W)
+  ) u_ref_timer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .load_i       (ref_timer_load),
+      .load_value_i (ref_timer_value),
+      .load_code_i  (ref_timer_code),
+      .value_o      (),
+      .code_o       (),
+      .decay_value_o(ref_decay),
+      .decay_code_o (ref_decay_code),
+      .next_code_o  (ref_code_next_o)
   );
 
   // COLUMN TIMER

@@ -115,6 +115,10 @@ module qdc_timing_checker
   logic [CODE_W-1:0] bank_pre_decay_code[NUM_BANK];
   logic [TIMER_W-1:0] bank_reopen_decay[NUM_BANK];
   logic [CODE_W-1:0] bank_reopen_decay_code[NUM_BANK];
+  logic bank_open_next[NUM_BANK];
+  logic [CODE_W-1:0] bank_act_code_next[NUM_BANK];
+  logic [CODE_W-1:0] bank_pre_code_next[NUM_BANK];
+  logic [CODE_W-1:0] bank_ref_code_next[NUM_BANK];
 
   // RANK AND BUS TIMER VIEW
   logic [CODE_W-1:0] rank_bg_act_code[NUM_RANK][NUM_BG];
@@ -139,6 +143,7 @@ module qdc_timing_checker
   logic [NUM_BANK-1:0] maint_cover;
   logic maint_conflict;
   logic maint_closed;
+  logic maint_single_pre;
   logic maint_issued_q;
   logic maint_eligible_s2;
   slot_mask_t maint_allowed_s2;
@@ -185,46 +190,43 @@ module qdc_timing_checker
 
   // MAINTENANCE VIEW, ONE CYCLE AHEAD
   // For every rank and bank set, the slots at which all its banks could take a
-  // PRE or an ACT in the next cycle come from the decayed bank timers and are
-  // registered, which keeps the 32-bank reduction out of the issue path. They
-  // ignore the commands of the current cycle, so an all-bank or bank-set
-  // command waits for a cycle after one in which its rank took no command.
+  // PRE or a refresh in the next cycle come from the bank timers as this cycle's
+  // commands leave them and are registered, which keeps the 32-bank reduction
+  // out of the issue path.
   slot_mask_t set_pre_ahead_q[NUM_RANK][NUM_BA];
-  slot_mask_t set_act_ahead_q[NUM_RANK][NUM_BA];
+  slot_mask_t set_ref_ahead_q[NUM_RANK][NUM_BA];
   logic set_closed_q[NUM_RANK][NUM_BA];
   slot_mask_t rank_pre_ahead_q[NUM_RANK];
-  slot_mask_t rank_act_ahead_q[NUM_RANK];
+  slot_mask_t rank_ref_ahead_q[NUM_RANK];
   logic rank_closed_q[NUM_RANK];
-  logic rank_touched_q[NUM_RANK];
-  logic rank_touched_d[NUM_RANK];
 
   for (genvar rank = 0; rank < NUM_RANK; rank++) begin : g_ahead
     slot_mask_t set_pre_ahead_d[NUM_BA];
-    slot_mask_t set_act_ahead_d[NUM_BA];
+    slot_mask_t set_ref_ahead_d[NUM_BA];
     logic set_closed_d[NUM_BA];
     slot_mask_t rank_pre_ahead_d;
-    slot_mask_t rank_act_ahead_d;
+    slot_mask_t rank_ref_ahead_d;
     logic rank_closed_d;
 
     always_comb begin
       rank_pre_ahead_d = '1;
-      rank_act_ahead_d = '1;
+      rank_ref_ahead_d = '1;
       rank_closed_d = 1'b1;
       for (int ba = 0; ba < NUM_BA; ba++) begin
         set_pre_ahead_d[ba] = '1;
-        set_act_ahead_d[ba] = '1;
+        set_ref_ahead_d[ba] = '1;
         set_closed_d[ba] = 1'b1;
         for (int bg = 0; bg < NUM_BG; bg++) begin
           set_pre_ahead_d[ba] &= allowed_slots(
-              bank_pre_decay_code[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}]
+              bank_pre_code_next[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}]
           );
-          set_act_ahead_d[ba] &= allowed_slots(
-              bank_act_decay_code[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}]
+          set_ref_ahead_d[ba] &= allowed_slots(
+              bank_ref_code_next[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}]
           );
-          set_closed_d[ba] &= !bank_open[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}];
+          set_closed_d[ba] &= !bank_open_next[{RANK_W'(rank), BG_W'(bg), BA_W'(ba)}];
         end
         rank_pre_ahead_d &= set_pre_ahead_d[ba];
-        rank_act_ahead_d &= set_act_ahead_d[ba];
+        rank_ref_ahead_d &= set_ref_ahead_d[ba];
         rank_closed_d &= set_closed_d[ba];
       end
     end
@@ -232,22 +234,20 @@ module qdc_timing_checker
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rank_pre_ahead_q[rank] <= '0;
-        rank_act_ahead_q[rank] <= '0;
+        rank_ref_ahead_q[rank] <= '0;
         rank_closed_q[rank] <= 1'b0;
-        rank_touched_q[rank] <= 1'b1;
         for (int ba = 0; ba < NUM_BA; ba++) begin
           set_pre_ahead_q[rank][ba] <= '0;
-          set_act_ahead_q[rank][ba] <= '0;
+          set_ref_ahead_q[rank][ba] <= '0;
           set_closed_q[rank][ba] <= 1'b0;
         end
       end else begin
         rank_pre_ahead_q[rank] <= rank_pre_ahead_d;
-        rank_act_ahead_q[rank] <= rank_act_ahead_d;
+        rank_ref_ahead_q[rank] <= rank_ref_ahead_d;
         rank_closed_q[rank] <= rank_closed_d;
-        rank_touched_q[rank] <= rank_touched_d[rank];
         for (int ba = 0; ba < NUM_BA; ba++) begin
           set_pre_ahead_q[rank][ba] <= set_pre_ahead_d[ba];
-          set_act_ahead_q[rank][ba] <= set_act_ahead_d[ba];
+          set_ref_ahead_q[rank][ba] <= set_ref_ahead_d[ba];
           set_closed_q[rank][ba] <= set_closed_d[ba];
         end
       end
@@ -258,13 +258,13 @@ module qdc_timing_checker
     maint_allowed_s2 = allowed_slots(rank_busy_code[maint.rank]);
     if (maint_all_bank) begin
       maint_allowed_s2 &= maint_pre_type ? rank_pre_ahead_q[maint.rank] :
-                                           rank_act_ahead_q[maint.rank];
+                                           rank_ref_ahead_q[maint.rank];
       for (int ba = 0; ba < NUM_BA; ba++) begin
         maint_allowed_s2 &= allowed_slots(rank_bank_set_code[maint.rank][ba]);
       end
     end else if (maint_bank_set) begin
       maint_allowed_s2 &= maint_pre_type ? set_pre_ahead_q[maint.rank][maint.ba] :
-                                           set_act_ahead_q[maint.rank][maint.ba];
+                                           set_ref_ahead_q[maint.rank][maint.ba];
       maint_allowed_s2 &= allowed_slots(rank_bank_set_code[maint.rank][maint.ba]);
     end else begin
       maint_allowed_s2 &= allowed_slots(bank_pre_code[{maint.rank, maint.bg, maint.ba}]);
@@ -277,9 +277,12 @@ module qdc_timing_checker
 
   assign maint_closed = maint_all_bank ? rank_closed_q[maint.rank] :
                                          set_closed_q[maint.rank][maint.ba];
+  // A single-bank PRE goes out on the second row lane, so it waits for a cycle
+  // without a second row pick.
+  assign maint_single_pre = maint.cmd == CMD_PRE;
   assign maint_eligible_s2 = maint.valid && (maint_pre_type || maint_ref_type) && issue_gate_s2 &&
                              !maint_conflict && !maint_issued_q &&
-                             !((maint_all_bank || maint_bank_set) && rank_touched_q[maint.rank]) &&
+                             !(maint_single_pre && sched_row_pick_i[1].valid) &&
                              (maint_closed || !maint_ref_type);
 
   // COLUMN PICK
@@ -508,16 +511,6 @@ module qdc_timing_checker
   assign carry_busy_d = col_slot_s2[SLOTS-1] || (row_act[0] && row0_slot_s2[SLOTS-1]) ||
                         (row_act[1] && row1_slot_s2[SLOTS-1]);
 
-  always_comb begin
-    for (int rank = 0; rank < NUM_RANK; rank++) begin
-      rank_touched_d[rank] = (col_issue_s2 && col_rank == RANK_W'(rank)) ||
-                             (maint_issue_s2 && maint.rank == RANK_W'(rank));
-      for (int lane = 0; lane < ROW_LANES; lane++) begin
-        rank_touched_d[rank] |= row_issue_s2[lane] && row_rank[lane] == RANK_W'(rank);
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       carry_busy_q   <= 1'b0;
@@ -539,6 +532,7 @@ module qdc_timing_checker
   timer_load_t row_rcd_load[ROW_LANES];
   timer_load_t row_reopen_load[ROW_LANES];
   timer_load_t row_close_load[ROW_LANES];
+  timer_load_t row_rp_load[ROW_LANES];
   timer_load_t col_reopen_load;
   slot_table_t col_pre_table;
 
@@ -577,6 +571,7 @@ module qdc_timing_checker
     assign row_ras_load[lane] = load_at(slot_table(delay_q.ras), row_slot_s2[lane]);
     assign row_rcd_load[lane] = load_at(slot_table(delay_q.rcd), row_slot_s2[lane]);
     assign row_reopen_load[lane] = load_at(slot_table(delay_q.ras_rp), row_slot_s2[lane]);
+    assign row_rp_load[lane] = load_at(slot_table(delay_q.rp), row_slot_s2[lane]);
     assign row_close_load[lane] = later_load_at(
         bank_act_decay[row[lane].bank],
         bank_act_decay_code[row[lane].bank],
@@ -588,10 +583,7 @@ module qdc_timing_checker
   end
 
   // BANK MACHINES
-  logic bank_open_next[NUM_BANK];
   logic [ROW_W-1:0] bank_row_next[NUM_BANK];
-  logic [CODE_W-1:0] bank_act_code_next[NUM_BANK];
-  logic [CODE_W-1:0] bank_pre_code_next[NUM_BANK];
   logic [CODE_W-1:0] bank_cas_code_next[NUM_BANK];
 
   for (genvar bank = 0; bank < NUM_BANK; bank++) begin : g_bank
@@ -602,6 +594,7 @@ module qdc_timing_checker
     logic col_here;
     logic col_close;
     timer_load_t close_load;
+    timer_load_t close_ref_load;
 
     for (genvar lane = 0; lane < ROW_LANES; lane++) begin : g_lane
       assign row_here[lane] = row_issue_s2[lane] && row[lane].bank == BANK_W'(bank);
@@ -613,6 +606,8 @@ module qdc_timing_checker
     assign close = col_close || (row_here[0] && !row_act[0]) || (row_here[1] && !row_act[1]);
     assign close_load = col_close ? col_close_load :
                         row0_event ? row_close_load[0] : row_close_load[1];
+    assign close_ref_load = col_close ? col_reopen_load :
+                            row0_event ? row_rp_load[0] : row_rp_load[1];
 
     qdc_bank_machine u_bank_machine (
         .clk_i                (clk_i),
@@ -630,6 +625,8 @@ module qdc_timing_checker
         .close_i              (close),
         .close_act_value_i    (close_load.value),
         .close_act_code_i     (close_load.code),
+        .close_ref_value_i    (close_ref_load.value),
+        .close_ref_code_i     (close_ref_load.code),
         .column_i             (col_here),
         .column_pre_value_i   (col_pre_load.value),
         .column_pre_code_i    (col_pre_load.code),
@@ -653,7 +650,8 @@ module qdc_timing_checker
         .row_next_o           (bank_row_next[bank]),
         .act_code_next_o      (bank_act_code_next[bank]),
         .pre_code_next_o      (bank_pre_code_next[bank]),
-        .cas_code_next_o      (bank_cas_code_next[bank])
+        .cas_code_next_o      (bank_cas_code_next[bank]),
+        .ref_code_next_o      (bank_ref_code_next[bank])
     );
   end
 
@@ -747,6 +745,13 @@ module qdc_timing_checker
   // S3 ISSUE FLOPS
   qdc_issue_t issue_d[NUM_LANE];
   qdc_issue_t issue_q[NUM_LANE];
+  logic [$clog2(NUM_LANE)-1:0] maint_lane;
+
+  assign maint_lane = maint_single_pre ? $clog2(
+      NUM_LANE
+  )'(LANE_ROW1) : $clog2(
+      NUM_LANE
+  )'(LANE_MAINT);
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANE; lane++) begin
@@ -786,12 +791,12 @@ module qdc_timing_checker
     end
 
     if (maint_issue_s2) begin
-      issue_d[LANE_MAINT].valid = 1'b1;
-      issue_d[LANE_MAINT].slot = slot_index(maint_slot_s2);
-      issue_d[LANE_MAINT].cmd = maint.cmd;
-      issue_d[LANE_MAINT].rank = maint.rank;
-      issue_d[LANE_MAINT].bg = maint.bg;
-      issue_d[LANE_MAINT].ba = maint.ba;
+      issue_d[maint_lane].valid = 1'b1;
+      issue_d[maint_lane].slot = slot_index(maint_slot_s2);
+      issue_d[maint_lane].cmd = maint.cmd;
+      issue_d[maint_lane].rank = maint.rank;
+      issue_d[maint_lane].bg = maint.bg;
+      issue_d[maint_lane].ba = maint.ba;
     end
   end
 

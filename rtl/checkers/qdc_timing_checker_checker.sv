@@ -224,7 +224,7 @@ module qdc_timing_checker_checker
             broken[RULE_LANE_CMD] |= !(issue.cmd inside {CMD_ACT, CMD_PRE}) || issue.ap;
             default:
             broken[RULE_LANE_CMD] |=
-                issue.cmd inside {CMD_NOP, CMD_ACT, CMD_RD, CMD_WR} || issue.ap;
+                issue.cmd inside {CMD_NOP, CMD_ACT, CMD_RD, CMD_WR, CMD_PRE} || issue.ap;
           endcase
 
           case (issue.cmd)
@@ -547,10 +547,25 @@ module qdc_timing_checker_checker
       tc_issue_o[LANE_COL].tag == col_pick_q.tag)
   else $error("column issue differs from the column pick");
 
+  // A PRE on the maintenance port goes out on the second row lane in a cycle without a second
+  // row pick.
+  logic maint_pre_q;
+
+  assign maint_pre_q = maint_q.valid && maint_q.cmd == CMD_PRE && !row_pick_q[1].valid;
+
+  a_maint_pre_on_row_lane :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (tc_issue_o[LANE_ROW1].valid && maint_pre_q) |->
+      tc_issue_o[LANE_ROW1].cmd == CMD_PRE &&
+      tc_issue_o[LANE_ROW1].rank == maint_q.rank &&
+      tc_issue_o[LANE_ROW1].bg == maint_q.bg &&
+      tc_issue_o[LANE_ROW1].ba == maint_q.ba)
+  else $error("row lane PRE differs from the maintenance request");
+
   for (genvar lane = 0; lane < 2; lane++) begin : g_row_from_pick
     a_row_from_pick :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      tc_issue_o[LANE_ROW0+lane].valid |->
+      (tc_issue_o[LANE_ROW0+lane].valid && !(lane == 1 && maint_pre_q)) |->
         row_pick_q[lane].valid &&
         (tc_issue_o[LANE_ROW0+lane].cmd == CMD_PRE) == row_pick_q[lane].pre &&
         {tc_issue_o[LANE_ROW0+lane].rank, tc_issue_o[LANE_ROW0+lane].bg,

@@ -36,8 +36,8 @@ class Bench:
         self.stats = {}
         self.open_cases = 0
         self.checked_slots = 0
-        self.waive_rank_hold = False
         self.last_placed = []
+        self.maint_out = False
         self.picks = {}
         self.placed = []
 
@@ -98,7 +98,7 @@ class Bench:
         picks = {bus.LANE_MAINT: None if repeat else maint, bus.LANE_COL: col,
                  bus.LANE_ROW0: rows[0], bus.LANE_ROW1: rows[1]}
         issued = self._check_cycle(lanes, picks, gate)
-        if maint is not None and not repeat and lanes[bus.LANE_MAINT]["valid"]:
+        if maint is not None and not repeat and self.maint_out:
             self.maint_shown = True
         self._check_bank_state(states)
         return issued
@@ -156,33 +156,41 @@ class Bench:
         self.last_placed = self.placed
         self.picks = picks
         self.placed = placed
+        # a PRE of the maintenance request comes out on the second row lane, which then has no pick of its own
+        outs = dict(enumerate(lanes))
+        wire = {lane: lane for lane in outs}
+        pre_lane = maint_lane(picks[bus.LANE_MAINT])
+        if pre_lane != bus.LANE_MAINT:
+            if lanes[bus.LANE_MAINT]["valid"]:
+                self._fail(f"a maintenance PRE goes out on lane {bus.LANE_MAINT}")
+            if picks[pre_lane] is None:
+                outs[bus.LANE_MAINT] = lanes[pre_lane]
+                outs[pre_lane] = dict(lanes[pre_lane], valid=0)
+                wire[bus.LANE_MAINT] = pre_lane
         for lane in (bus.LANE_MAINT, bus.LANE_COL, bus.LANE_ROW0, bus.LANE_ROW1):
-            out = lanes[lane]
+            out = outs[lane]
             pick = picks[lane]
             if out["valid"]:
                 if pick is None or not pick.get("valid", 0):
-                    self._fail(f"lane {lane} issues {bus.CMD_NAMES.get(out['cmd'])} without a pick")
+                    self._fail(f"lane {wire[lane]} issues {bus.CMD_NAMES.get(out['cmd'])} without a pick")
                 if not gate:
-                    self._fail(f"lane {lane} issues {bus.CMD_NAMES.get(out['cmd'])} with the gate low")
-                if out["cmd"] not in LANE_COMMANDS[lane]:
-                    self._fail(f"lane {lane} carries {bus.CMD_NAMES.get(out['cmd'], out['cmd'])}")
+                    self._fail(f"lane {wire[lane]} issues {bus.CMD_NAMES.get(out['cmd'])} with the gate low")
+                if out["cmd"] not in LANE_COMMANDS[wire[lane]]:
+                    self._fail(f"lane {wire[lane]} carries {bus.CMD_NAMES.get(out['cmd'], out['cmd'])}")
                 self._check_fields(lane, out, pick)
             if pick is None or not pick.get("valid", 0) or not gate:
                 if out["valid"]:
-                    placed.append(self._issued_command(lane, out))
+                    placed.append(self._issued_command(wire[lane], out))
                 continue
             cmd = self._command_of(lane, pick)
             reason = self._open_case(lane, picks)
             if reason is None:
                 expected = self.model.earliest_slot(cmd, cycle, placed)
+                if lane == bus.LANE_MAINT and wire[lane] == bus.LANE_MAINT and pre_lane != bus.LANE_MAINT:
+                    expected = None  # the second row lane is taken by its own pick
                 self.checked_slots += 1
                 seen = out["slot"] if out["valid"] else None
-                if (seen is None and expected is not None and lane == bus.LANE_MAINT and self.waive_rank_hold
-                        and any(other.rank == cmd.rank for other in self.last_placed)):
-                    # known issue: maintenance waits one cycle after any command of its rank
-                    self.stats["maintenance held after a command of its rank"] = \
-                        self.stats.get("maintenance held after a command of its rank", 0) + 1
-                elif seen != expected:
+                if seen != expected:
                     cmd.clock = bus.SLOTS * cycle + (seen if seen is not None else expected)
                     why = self.model.violations(cmd, cmd.clock, placed)
                     self._fail(f"lane {lane} {cmd}: expected slot {expected}, seen {seen}"
@@ -192,7 +200,9 @@ class Bench:
                 self.open_cases += 1
                 self.stats[reason] = self.stats.get(reason, 0) + 1
             if out["valid"]:
-                placed.append(self._issued_command(lane, out))
+                placed.append(self._issued_command(wire[lane], out))
+
+        self.maint_out = bool(outs[bus.LANE_MAINT]["valid"])
 
         # legality of the cycle's commands in clock order
         for cmd in sorted(placed, key=lambda item: item.clock):
@@ -244,6 +254,11 @@ class Bench:
                 self._fail(f"bank {index} open is {state['open']}, issued commands give {int(bank.open)}")
             if bank.open and state["row"] != bank.row:
                 self._fail(f"bank {index} row is {state['row']:#x}, its ACT named {bank.row:#x}")
+
+
+def maint_lane(maint):
+    """Lane on which a maintenance request goes out."""
+    return bus.LANE_ROW1 if maint is not None and maint["cmd"] == CMD_PRE else bus.LANE_MAINT
 
 
 class Traffic:
@@ -371,7 +386,6 @@ class Traffic:
 async def run_traffic(dut, timing, seed, cycles, **options):
     bench = Bench(dut, timing)
     await bench.start()
-    bench.waive_rank_hold = True
     traffic = Traffic(bench, seed, **options)
     for _ in range(cycles):
         col, rows, ready = traffic.next_cycle()

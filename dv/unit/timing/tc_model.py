@@ -62,8 +62,7 @@ class Timing:
 def random_timing(rng):
     """Random register values that a DDR5 device could ask for, CL and CWL within their legal ranges.
 
-    tRC is drawn as tRAS + tRP, as for a DDR5 device. A larger tRC delays refresh in the design, which
-    test_refresh_after_trp_before_trc shows on its own.
+    tRC is drawn as tRAS + tRP, as for a DDR5 device. test_refresh_after_trp_before_trc covers a longer tRC.
     """
     t_ras = rng.randint(30, 110)
     t_rp = rng.randint(16, 60)

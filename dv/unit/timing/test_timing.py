@@ -21,15 +21,7 @@ BENCH = UnitBench(
 )
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
-KNOWN_ISSUES = {
-    "test_maintenance_right_after_rank_command":
-        "a maintenance command waits one cycle after any command of its rank, although the rules allow it at once",
-    "test_refresh_after_trp_before_trc":
-        "REFab and RFMab wait for ACT + tRC of every bank, not only for tRP after its precharge",
-    "test_maintenance_pre":
-        "a PRE requested on the maintenance port goes out on lane 3, which the specification keeps for PREab, PREsb, "
-        "REF and RFM",
-}
+KNOWN_ISSUES = {}
 
 
 def test_timing():

@@ -23,9 +23,8 @@ def col(bank, row=1, write=0, ap=0, **extra):
     return dict(valid=1, write=write, ap=ap, bank=bank, row=row, **extra)
 
 
-async def bench_for(dut, waive_rank_hold=True, **timing):
+async def bench_for(dut, **timing):
     bench = Bench(dut, Timing(**timing))
-    bench.waive_rank_hold = waive_rank_hold
     await bench.start()
     return bench
 
@@ -306,11 +305,11 @@ async def test_maintenance_pre(dut):
     assert closed.code == CMD_PRE and closed.clock == opened.clock + bench.timing.t_ras, f"{opened} then {closed}"
 
 
-# KNOWN DISAGREEMENTS
+# MAINTENANCE BESIDE OTHER COMMANDS OF ITS RANK
 @cocotb.test()
 async def test_maintenance_right_after_rank_command(dut):
     """A PREsb of one bank set is legal in the cycle after an ACT of another bank of its rank."""
-    bench = await bench_for(dut, waive_rank_hold=False)
+    bench = await bench_for(dut)
     await until(bench, CMD_ACT, rows=[act(B0)])
     bench.request(CMD_PRESB, 0, ba=1)
     issued = await bench.step()
