@@ -8,6 +8,7 @@ module qdc_refresh
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_cfg_t                        cfg_i,
     input  qdc_issue_t                      tc_issue_i           [NUM_LANE],
+    input  qdc_bank_state_t                 tc_bank_state_i      [NUM_BANK],
     input  qdc_sched_entry_t                rq_sched_entry_i     [RQ_DEPTH],
     input  qdc_sched_entry_t                wq_sched_entry_i     [WQ_DEPTH],
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,19 +19,13 @@ module qdc_refresh
     output logic                            ref_sched_init_done_o
 );
 
-  // Refresh units are indexed {rank, ba}. In all-bank mode only the units with ba 0 are used,
-  // each standing for its whole rank.
+  // Refresh units are indexed {rank, ba}. In all-bank mode only the units with ba 0 refresh,
+  // each standing for its whole rank, and every unit can still run an RFMsb of its bank set.
   localparam int unsigned NUM_UNIT = NUM_RANK * NUM_BA;
   localparam int unsigned UNIT_W = RANK_W + BA_W;
   localparam int unsigned OWED_W = 5;
   localparam int unsigned COOL_W = TRFC_W - SLOT_W + 1;
   localparam int unsigned WAIT_W = TCK_W - SLOT_W + 1;
-
-  // Column and ACT picks made before the block rose can still reach S2 for two cycles, so the
-  // precharge request waits this many cycles after the job starts. The timing checker refuses the
-  // request in a cycle that holds a conflicting pick, which covers the last of them.
-  localparam int unsigned BLOCK_SETTLE = 3;
-  localparam int unsigned SETTLE_W = $clog2(BLOCK_SETTLE + 1);
 
   // The tracker clears a pending bit in the cycle after it sees the RFM, and this unit registers
   // the bits twice more, so pending bits are ignored for this many cycles after an RFM issues.
@@ -38,10 +33,10 @@ module qdc_refresh
   localparam int unsigned RFM_HOLDOFF = 4;
   localparam int unsigned HOLDOFF_W = $clog2(RFM_HOLDOFF + 1);
 
-  // A bank-set command waits for a cycle in which its rank took no other command. After this many
-  // such cycles in a row the job blocks the whole rank.
-  localparam int unsigned ESCALATE_AFTER = 8;
-  localparam int unsigned ESCALATE_W = $clog2(ESCALATE_AFTER + 1);
+  // A sequence that is not urgent lets the reads queued for its banks when it starts go first,
+  // for at most this many cycles, and only then blocks the banks.
+  localparam int unsigned DRAIN_MAX = 32;
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_MAX + 1);
 
   // Banks covered by an all-bank command of a rank or a bank-set command of a set.
   function automatic logic [NUM_BANK-1:0] cover_banks(
@@ -54,14 +49,18 @@ module qdc_refresh
   endfunction
 
   // MAINTENANCE LANE FEEDBACK
+  // tc_issue shows in cycle n + 1 what the timing checker took from the request of cycle n, so the
+  // request is kept for one more cycle to be compared.
   qdc_maint_req_t maint_q;
   qdc_maint_req_t maint_d;
+  qdc_maint_req_t sent_q;
   logic           maint_issued;
   logic           enable;
 
   assign enable = cfg_i.enable;
-  assign maint_issued = maint_q.valid && tc_issue_i[LANE_MAINT].valid &&
-      (tc_issue_i[LANE_MAINT].cmd == maint_q.cmd) && (tc_issue_i[LANE_MAINT].rank == maint_q.rank);
+  assign maint_issued = sent_q.valid && tc_issue_i[LANE_MAINT].valid &&
+      (tc_issue_i[LANE_MAINT].cmd == sent_q.cmd) && (tc_issue_i[LANE_MAINT].rank == sent_q.rank) &&
+      (tc_issue_i[LANE_MAINT].bg == sent_q.bg) && (tc_issue_i[LANE_MAINT].ba == sent_q.ba);
 
   // INIT SEQUENCE
   typedef enum logic [1:0] {
@@ -223,31 +222,6 @@ module qdc_refresh
     end
   end
 
-  // JOB STATE
-  typedef enum logic [1:0] {
-    JOB_IDLE,
-    JOB_SETTLE,
-    JOB_PRECHARGE,
-    JOB_COMMAND
-  } job_state_e;
-
-  typedef struct packed {
-    logic              rfm;       // 0 refresh, 1 RFM
-    logic              all_bank;
-    logic [RANK_W-1:0] rank;
-    logic [BA_W-1:0]   ba;
-  } job_t;
-
-  job_state_e                job_state_q;
-  job_state_e                job_state_d;
-  job_t                      job_q;
-  job_t                      job_next;
-  logic                      job_start;
-  logic                      job_done;
-  logic       [SETTLE_W-1:0] settle_q;
-
-  assign job_done = (job_state_q == JOB_COMMAND) && maint_issued;
-
   // INTERVAL TIMER
   // Counts DRAM clocks to the next tREFI boundary. The tick cycle reloads tREFI less the clocks
   // already spent, so no fraction of a cycle is lost over many intervals. Every unit counts from
@@ -330,14 +304,25 @@ module qdc_refresh
   assign cool_all_bank = COOL_W'(({1'b0, cfg_i.tim.t_rfc} + (TRFC_W + 1)'(SLOTS - 1)) >> SLOT_W);
   assign cool_same_bank = COOL_W'(({1'b0, cfg_i.tim.t_rfcsb} + (TRFC_W + 1)'(SLOTS - 1)) >> SLOT_W);
 
+  // Every REF and RFM on the maintenance lane comes from this unit, so the issued command alone
+  // says which units it serves.
+  logic issued_refresh_type;
+  logic issued_all_bank;
+
+  assign issued_refresh_type = tc_issue_i[LANE_MAINT].valid &&
+      (tc_issue_i[LANE_MAINT].cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB});
+  assign issued_all_bank = tc_issue_i[LANE_MAINT].cmd inside {CMD_REFAB, CMD_RFMAB};
+
   always_comb begin
     for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
       logic [RANK_W-1:0] rank;
       logic [  BA_W-1:0] ba;
       {rank, ba} = UNIT_W'(unit);
-      unit_refreshed[unit] = job_done && !job_q.rfm && (job_q.rank == rank) && (job_q.ba == ba);
-      unit_cool_load[unit] = job_done && (job_q.rank == rank) &&
-          (job_q.all_bank || !same_bank_q || (job_q.ba == ba));
+      unit_refreshed[unit] = issued_refresh_type && (tc_issue_i[LANE_MAINT].rank == rank) &&
+          (tc_issue_i[LANE_MAINT].cmd inside {CMD_REFAB, CMD_REFSB}) &&
+          (tc_issue_i[LANE_MAINT].ba == ba);
+      unit_cool_load[unit] = issued_refresh_type && (tc_issue_i[LANE_MAINT].rank == rank) &&
+          (issued_all_bank || !same_bank_q || (tc_issue_i[LANE_MAINT].ba == ba));
     end
   end
 
@@ -353,7 +338,7 @@ module qdc_refresh
         .pullin_max_i  (cfg_i.refresh.pullin_max),
         .refreshed_i   (unit_refreshed[unit]),
         .cool_load_i   (unit_cool_load[unit]),
-        .cool_cycles_i (job_q.all_bank ? cool_all_bank : cool_same_bank),
+        .cool_cycles_i (issued_all_bank ? cool_all_bank : cool_same_bank),
         .owed_o        (unit_owed[unit]),
         .urgent_o      (unit_urgent[unit]),
         .at_budget_o   (unit_at_budget[unit]),
@@ -362,100 +347,144 @@ module qdc_refresh
     );
   end
 
-  // JOB CHOICE
-  // Urgent refreshes go first, those of units without a read of an urgent partition ahead of the
-  // rest. RFMs come next, then refreshes at the budget, then refreshes of idle units that are owed
-  // or may be pulled in. Within a class the units take turns after the one last started.
-  logic [ HOLDOFF_W-1:0] holdoff_q;
-  logic [  NUM_UNIT-1:0] want_urgent_quiet;
-  logic [  NUM_UNIT-1:0] want_urgent;
-  logic [  NUM_UNIT-1:0] want_rfm;
-  logic [  NUM_UNIT-1:0] want_budget;
-  logic [  NUM_UNIT-1:0] want_idle;
-  logic [  NUM_UNIT-1:0] want_chosen;
-  logic [    UNIT_W-1:0] last_unit_q;
-  logic                  chosen_valid;
-  logic [    UNIT_W-1:0] chosen_unit;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*NUM_UNIT-1:0] rotated_bits;  // upper half is the wrap
-  logic [  NUM_UNIT-1:0] rotated_onehot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  rfm_chosen;
+  // SEQUENCE START
+  // Each unit runs its own sequence, so sequences of different ranks and bank sets overlap. An
+  // urgent refresh goes ahead of an RFM of the same unit, and an RFM ahead of a refresh that is
+  // only at its budget or idle.
+  typedef enum logic [1:0] {
+    SEQ_IDLE,
+    SEQ_DRAIN,
+    SEQ_HOLD
+  } seq_state_e;
 
-  assign want_urgent = unit_urgent;
-  assign want_urgent_quiet = unit_urgent & ~unit_urgent_read_q;
+  seq_state_e [ NUM_UNIT-1:0] seq_state_q;
+  seq_state_e [ NUM_UNIT-1:0] seq_state_d;
+  logic       [ NUM_UNIT-1:0] seq_rfm_q;
+  logic       [ NUM_UNIT-1:0] seq_start;
+  logic       [ NUM_UNIT-1:0] seq_start_rfm;
+  logic       [ NUM_UNIT-1:0] seq_done;
+  logic       [ NUM_UNIT-1:0] want_rfm;
+  logic       [ NUM_UNIT-1:0] want_refresh;
+  logic       [HOLDOFF_W-1:0] holdoff_q;
+
   assign want_rfm = (holdoff_q == '0) ? unit_rfm_q : '0;
-  assign want_budget = unit_at_budget;
-  assign want_idle = unit_pull_ok & ~unit_queued_q & ~unit_cooling;
+  assign want_refresh = unit_urgent | unit_at_budget |
+      (unit_pull_ok & ~unit_queued_q & ~unit_cooling);
 
   always_comb begin
-    rfm_chosen = 1'b0;
-    if (want_urgent_quiet != '0) begin
-      want_chosen = want_urgent_quiet;
-    end else if (want_urgent != '0) begin
-      want_chosen = want_urgent;
-    end else if (want_rfm != '0) begin
-      want_chosen = want_rfm;
-      rfm_chosen  = 1'b1;
-    end else if (want_budget != '0) begin
-      want_chosen = want_budget;
-    end else begin
-      want_chosen = want_idle;
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      seq_start[unit] = counting && (seq_state_q[unit] == SEQ_IDLE) &&
+          (want_refresh[unit] || want_rfm[unit]);
+      seq_start_rfm[unit] = want_rfm[unit] && !unit_urgent[unit];
     end
   end
 
-  // Rotate so that the unit after the last one started comes first.
-  assign rotated_bits = {want_chosen, want_chosen} >> (last_unit_q + 1'b1);
+  function automatic logic unit_all_bank(input logic rfm, input logic same_bank,
+                                         input logic rfm_all_bank);
+    return rfm ? rfm_all_bank : !same_bank;
+  endfunction
 
-  qdc_find_first #(
-      .WIDTH(NUM_UNIT)
-  ) u_choose (
-      .bits_i  (rotated_bits[NUM_UNIT-1:0]),
-      .valid_o (chosen_valid),
-      .idx_o   (chosen_unit),
-      .onehot_o(rotated_onehot)
-  );
+  // BANKS OF EACH UNIT
+  logic [NUM_UNIT-1:0][NUM_BANK-1:0] start_banks;
+  logic [NUM_UNIT-1:0][NUM_BANK-1:0] seq_banks;
+  logic [NUM_UNIT-1:0]               seq_open;
+  logic [NUM_BANK-1:0]               bank_open;
 
   always_comb begin
-    logic [UNIT_W-1:0] unit;
-    unit                         = chosen_unit + last_unit_q + 1'b1;
-    job_next.rfm                 = rfm_chosen;
-    job_next.all_bank            = rfm_chosen ? rfm_all_bank_q : !same_bank_q;
-    {job_next.rank, job_next.ba} = unit;
+    for (int unsigned bank = 0; bank < NUM_BANK; bank++) begin
+      bank_open[bank] = tc_bank_state_i[bank].open;
+    end
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      logic [RANK_W-1:0] rank;
+      logic [  BA_W-1:0] ba;
+      {rank, ba} = UNIT_W'(unit);
+      start_banks[unit] =
+          cover_banks(unit_all_bank(seq_start_rfm[unit], same_bank_q, rfm_all_bank_q), rank, ba);
+      seq_banks[unit] =
+          cover_banks(unit_all_bank(seq_rfm_q[unit], same_bank_q, rfm_all_bank_q), rank, ba);
+      seq_open[unit] = |(bank_open & seq_banks[unit]);
+    end
   end
 
-  assign job_start = (job_state_q == JOB_IDLE) && counting && chosen_valid;
+  // DRAIN
+  // Reads queued for the unit's banks when the sequence starts are recorded, and the hold begins
+  // once none of them still waits for a command. Reads of banks that are already blocked cannot
+  // go, so they are not waited for.
+  logic [NUM_BANK-1:0]               block_q;
+  logic [RQ_DEPTH-1:0]               read_waiting;
+  logic [NUM_UNIT-1:0][RQ_DEPTH-1:0] read_in_unit;
+  logic [NUM_UNIT-1:0][RQ_DEPTH-1:0] read_in_seq;
+  logic [NUM_UNIT-1:0][RQ_DEPTH-1:0] drain_q;
+  logic [NUM_UNIT-1:0][RQ_DEPTH-1:0] drain_d;
+  logic [NUM_UNIT-1:0][ DRAIN_W-1:0] drain_left_q;
+  logic [NUM_UNIT-1:0]               drain_over;
 
-  // JOB SEQUENCE
   always_comb begin
-    job_state_d = job_state_q;
-    unique case (job_state_q)
-      JOB_IDLE:      if (job_start) job_state_d = JOB_SETTLE;
-      JOB_SETTLE:    if (settle_q == '0) job_state_d = JOB_PRECHARGE;
-      JOB_PRECHARGE: if (maint_issued) job_state_d = JOB_COMMAND;
-      JOB_COMMAND:   if (maint_issued) job_state_d = JOB_IDLE;
-      default:       job_state_d = JOB_IDLE;
-    endcase
-    if (!counting) job_state_d = JOB_IDLE;
+    for (int unsigned entry = 0; entry < RQ_DEPTH; entry++) begin
+      read_waiting[entry] = rq_sched_entry_i[entry].valid &&
+          !block_q[rq_sched_entry_i[entry].bank] &&
+          !rh_ref_rfm_pending_i[rq_sched_entry_i[entry].bank];
+      for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+        read_in_unit[unit][entry] = start_banks[unit][rq_sched_entry_i[entry].bank];
+        read_in_seq[unit][entry]  = seq_banks[unit][rq_sched_entry_i[entry].bank];
+      end
+    end
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      drain_d[unit] = seq_start[unit] ? read_in_unit[unit] & read_waiting :
+          drain_q[unit] & read_waiting & read_in_seq[unit];
+      drain_over[unit] = (drain_q[unit] & read_waiting & read_in_seq[unit]) == '0 ||
+          drain_left_q[unit] == '0 || unit_urgent[unit];
+    end
+  end
+
+  // SEQUENCE STATE
+  // A sequence ends when its REF or RFM shows on tc_issue. The timing checker holds the banks
+  // for tRFC or tRFCsb from there.
+  logic [UNIT_W-1:0] req_unit_q;
+  logic [UNIT_W-1:0] sent_unit_q;
+  logic              maint_issued_ref;
+
+  assign maint_issued_ref = maint_issued &&
+      (sent_q.cmd inside {CMD_REFAB, CMD_REFSB, CMD_RFMAB, CMD_RFMSB});
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      seq_done[unit] = maint_issued_ref && (sent_unit_q == UNIT_W'(unit)) &&
+          (seq_state_q[unit] == SEQ_HOLD);
+      seq_state_d[unit] = seq_state_q[unit];
+      unique case (seq_state_q[unit])
+        SEQ_IDLE: begin
+          if (seq_start[unit]) begin
+            seq_state_d[unit] = (drain_d[unit] == '0 || unit_urgent[unit]) ? SEQ_HOLD : SEQ_DRAIN;
+          end
+        end
+        SEQ_DRAIN: if (drain_over[unit]) seq_state_d[unit] = SEQ_HOLD;
+        SEQ_HOLD:  if (seq_done[unit]) seq_state_d[unit] = SEQ_IDLE;
+        default:   seq_state_d[unit] = SEQ_IDLE;
+      endcase
+      if (!counting) seq_state_d[unit] = SEQ_IDLE;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      job_state_q <= JOB_IDLE;
-      job_q       <= '0;
-      last_unit_q <= '0;
-      settle_q    <= '0;
-      holdoff_q   <= '0;
+      seq_state_q  <= {NUM_UNIT{SEQ_IDLE}};
+      seq_rfm_q    <= '0;
+      drain_q      <= '0;
+      drain_left_q <= '0;
+      holdoff_q    <= '0;
     end else begin
-      job_state_q <= job_state_d;
-      if (job_start) begin
-        job_q       <= job_next;
-        last_unit_q <= {job_next.rank, job_next.ba};
-        settle_q    <= SETTLE_W'(BLOCK_SETTLE);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 1'b1;
+      seq_state_q <= seq_state_d;
+      drain_q     <= drain_d;
+      for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+        if (seq_start[unit]) begin
+          seq_rfm_q[unit]    <= seq_start_rfm[unit];
+          drain_left_q[unit] <= DRAIN_W'(DRAIN_MAX);
+        end else if (drain_left_q[unit] != '0) begin
+          drain_left_q[unit] <= drain_left_q[unit] - 1'b1;
+        end
       end
-      if (job_done && job_q.rfm) begin
+      if (maint_issued_ref && (sent_q.cmd inside {CMD_RFMAB, CMD_RFMSB})) begin
         holdoff_q <= HOLDOFF_W'(RFM_HOLDOFF);
       end else if (holdoff_q != '0) begin
         holdoff_q <= holdoff_q - 1'b1;
@@ -463,60 +492,20 @@ module qdc_refresh
     end
   end
 
-  // ESCALATION
-  // Counts cycles in a row in which a waiting bank-set command saw another command to its rank on
-  // tc_issue, which is what keeps the timing checker from issuing it.
-  logic                  job_waiting;
-  logic                  rank_touched;
-  logic [ESCALATE_W-1:0] touched_run_q;
-  logic                  escalate_q;
-
-  assign job_waiting = ((job_state_q == JOB_PRECHARGE) || (job_state_q == JOB_COMMAND)) &&
-      !maint_issued;
-
-  always_comb begin
-    rank_touched = 1'b0;
-    for (int unsigned lane = LANE_COL; lane <= LANE_ROW1; lane++) begin
-      rank_touched |= tc_issue_i[lane].valid && (tc_issue_i[lane].rank == job_q.rank);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      touched_run_q <= '0;
-      escalate_q    <= 1'b0;
-    end else begin
-      if (!job_waiting || !rank_touched) begin
-        touched_run_q <= '0;
-      end else if (touched_run_q != ESCALATE_W'(ESCALATE_AFTER)) begin
-        touched_run_q <= touched_run_q + 1'b1;
-      end
-      if (job_state_d == JOB_IDLE) begin
-        escalate_q <= 1'b0;
-      end else if (!job_q.all_bank && (touched_run_q == ESCALATE_W'(ESCALATE_AFTER))) begin
-        escalate_q <= 1'b1;
-      end
-    end
-  end
-
   // BLOCK
-  // The job's banks are blocked from the cycle after it starts until its command shows on
-  // tc_issue. Urgent units are blocked from the cycle after their count passes POSTPONE_MAX.
-  logic [NUM_BANK-1:0] block_q;
+  // A held unit's banks are blocked from the cycle after its hold begins until its command shows
+  // on tc_issue. Urgent units are blocked from the cycle after their count passes POSTPONE_MAX.
   logic [NUM_BANK-1:0] block_d;
-  logic                job_running;
-
-  assign job_running = (job_state_q != JOB_IDLE) && !job_done;
 
   always_comb begin
     block_d = '0;
-    if (job_running) begin
-      block_d |= cover_banks(job_q.all_bank || escalate_q, job_q.rank, job_q.ba);
-    end
     for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
       logic [RANK_W-1:0] rank;
       logic [  BA_W-1:0] ba;
       {rank, ba} = UNIT_W'(unit);
+      if (seq_state_d[unit] == SEQ_HOLD) begin
+        block_d |= seq_start[unit] ? start_banks[unit] : seq_banks[unit];
+      end
       if (unit_urgent[unit] && !unit_refreshed[unit]) begin
         block_d |= cover_banks(!same_bank_q, rank, ba);
       end
@@ -532,9 +521,64 @@ module qdc_refresh
     end
   end
 
+  // LANE CHOICE
+  // Held units take turns on the maintenance lane, one request a cycle, starting after the unit
+  // that had the lane last. Units without a read of an urgent partition go first. A unit asks for
+  // PREab or PREsb while one of its banks is open and for its REF or RFM once all are closed.
+  logic [  NUM_UNIT-1:0] lane_wanted;
+  logic [  NUM_UNIT-1:0] lane_quiet;
+  logic [  NUM_UNIT-1:0] lane_pool;
+  logic                  lane_valid;
+  logic [    UNIT_W-1:0] lane_offset;
+  logic [    UNIT_W-1:0] lane_unit;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2*NUM_UNIT-1:0] rotated_bits;  // upper half is the wrap
+  logic [  NUM_UNIT-1:0] rotated_onehot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [  NUM_UNIT-1:0] seq_hold;
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      seq_hold[unit] = seq_state_q[unit] == SEQ_HOLD;
+    end
+  end
+
+  assign lane_wanted = seq_hold & ~seq_done;
+
+  assign lane_quiet = lane_wanted & ~unit_urgent_read_q;
+  assign lane_pool = (lane_quiet != '0) ? lane_quiet : lane_wanted;
+  assign rotated_bits = {lane_pool, lane_pool} >> (req_unit_q + 1'b1);
+  assign lane_unit = lane_offset + req_unit_q + 1'b1;
+
+  qdc_find_first #(
+      .WIDTH(NUM_UNIT)
+  ) u_choose (
+      .bits_i  (rotated_bits[NUM_UNIT-1:0]),
+      .valid_o (lane_valid),
+      .idx_o   (lane_offset),
+      .onehot_o(rotated_onehot)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_unit_q  <= '0;
+      sent_unit_q <= '0;
+    end else begin
+      if (lane_valid) req_unit_q <= lane_unit;
+      sent_unit_q <= req_unit_q;
+    end
+  end
+
   // MAINTENANCE REQUEST
-  // One request is held until tc_issue shows it. The command after a precharge loads in the cycle
-  // the precharge shows, so the timing checker never sees the issued request twice.
+  // The request is formed afresh every cycle. The timing checker refuses any request in the cycle
+  // after an issue, because only then does this unit see the issue and drop it.
+  logic lane_all_bank;
+  logic lane_rfm;
+
+  assign lane_rfm = seq_rfm_q[lane_unit];
+  assign lane_all_bank = unit_all_bank(lane_rfm, same_bank_q, rfm_all_bank_q);
+
   always_comb begin
     maint_d = maint_q;
     if (!enable) begin
@@ -542,18 +586,19 @@ module qdc_refresh
     end else if (init_state_q == INIT_PRECHARGE) begin
       maint_d = '{valid: 1'b1, cmd: CMD_PREAB, rank: init_rank_q, bg: '0, ba: '0};
       if (maint_issued) maint_d.valid = 1'b0;
-    end else if ((job_state_q == JOB_SETTLE) && (settle_q == '0)) begin
-      maint_d = '{
-          valid: 1'b1,
-          cmd: job_q.all_bank ? CMD_PREAB : CMD_PRESB,
-          rank: job_q.rank,
-          bg: '0,
-          ba: job_q.all_bank ? '0 : job_q.ba
-      };
-    end else if ((job_state_q == JOB_PRECHARGE) && maint_issued) begin
-      maint_d.cmd = job_q.rfm ? (job_q.all_bank ? CMD_RFMAB : CMD_RFMSB) :
-          (job_q.all_bank ? CMD_REFAB : CMD_REFSB);
-    end else if (maint_issued) begin
+    end else if (counting && lane_valid) begin
+      maint_d.valid = 1'b1;
+      maint_d.rank  = lane_unit[UNIT_W-1-:RANK_W];
+      maint_d.bg    = '0;
+      maint_d.ba    = lane_all_bank ? '0 : lane_unit[BA_W-1:0];
+      if (seq_open[lane_unit]) begin
+        maint_d.cmd = lane_all_bank ? CMD_PREAB : CMD_PRESB;
+      end else if (lane_rfm) begin
+        maint_d.cmd = lane_all_bank ? CMD_RFMAB : CMD_RFMSB;
+      end else begin
+        maint_d.cmd = lane_all_bank ? CMD_REFAB : CMD_REFSB;
+      end
+    end else begin
       maint_d = '0;
     end
   end
@@ -561,8 +606,10 @@ module qdc_refresh
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       maint_q <= '0;
+      sent_q  <= '0;
     end else begin
       maint_q <= maint_d;
+      sent_q  <= maint_q;
     end
   end
 

@@ -1,4 +1,4 @@
-// Assertions for the refresh unit: maintenance requests, bring-up, block vector and job choice.
+// Assertions for the refresh unit: maintenance requests, bring-up, block vector and sequence starts.
 // Checkers take whole structs and read only the fields their properties need.
 /* verilator lint_off UNUSEDSIGNAL */
 module qdc_refresh_checker
@@ -7,21 +7,21 @@ module qdc_refresh_checker
     parameter int unsigned NUM_UNIT = NUM_RANK * NUM_BA,
     parameter int unsigned OWED_W   = 5
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input qdc_cfg_t                                  cfg_i,
-    input qdc_issue_t                                tc_issue_i           [NUM_LANE],
-    input qdc_maint_req_t                            ref_tc_maint_o,
-    input logic           [NUM_BANK-1:0]             ref_sched_block_o,
-    input logic                                      ref_sched_init_done_o,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input qdc_cfg_t                                   cfg_i,
+    input qdc_issue_t                                 tc_issue_i           [NUM_LANE],
+    input qdc_bank_state_t                            tc_bank_state_i      [NUM_BANK],
+    input qdc_maint_req_t                             ref_tc_maint_o,
+    input logic            [NUM_BANK-1:0]             ref_sched_block_o,
+    input logic                                       ref_sched_init_done_o,
     // internal state
-    input logic                                      job_start_i,
-    input logic                                      job_rfm_i,
-    input logic           [  RANK_W-1:0]             job_rank_i,
-    input logic           [    BA_W-1:0]             job_ba_i,
-    input logic           [NUM_UNIT-1:0]             unit_queued_i,
-    input logic           [NUM_UNIT-1:0]             unit_urgent_i,
-    input logic signed    [NUM_UNIT-1:0][OWED_W-1:0] unit_owed_i
+    input logic            [NUM_UNIT-1:0]             seq_start_i,
+    input logic            [NUM_UNIT-1:0]             seq_start_rfm_i,
+    input logic            [NUM_UNIT-1:0]             seq_hold_i,
+    input logic            [NUM_UNIT-1:0]             unit_queued_i,
+    input logic            [NUM_UNIT-1:0]             unit_urgent_i,
+    input logic signed     [NUM_UNIT-1:0][OWED_W-1:0] unit_owed_i
 );
 
   // START OF CHECKS
@@ -88,39 +88,37 @@ module qdc_refresh_checker
     end
   end
 
-  // PRECHARGES SEEN DURING INIT, AND THE LAST MAINTENANCE COMMAND
-  logic       [NUM_RANK-1:0] init_pre_seen_q;
-  qdc_issue_t                last_maint_q;
+  // PRECHARGES SEEN DURING INIT
+  logic [NUM_RANK-1:0] init_pre_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_pre_seen_q <= '0;
-      last_maint_q    <= '0;
     end else begin
       if (!cfg_i.enable) begin
         init_pre_seen_q <= '0;
       end else if (preab_event && !ref_sched_init_done_o) begin
         init_pre_seen_q[maint_issue.rank] <= 1'b1;
       end
-      if (!cfg_i.enable) begin
-        last_maint_q <= '0;
-      end else if (maint_event) begin
-        last_maint_q <= maint_issue;
-      end
     end
   end
 
   // MAINTENANCE REQUEST
-  a_request_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (cfg_i.enable && ref_tc_maint_o.valid && !maint_event) |=> $stable(
-      ref_tc_maint_o
-  ));
+  // The command shown in cycle n + 1 is the request of cycle n.
+  qdc_maint_req_t sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= ref_tc_maint_o;
+    end
+  end
 
   a_issue_was_requested :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    maint_event |-> ref_tc_maint_o.valid && (ref_tc_maint_o.cmd == maint_issue.cmd) &&
-        (ref_tc_maint_o.rank == maint_issue.rank));
+    maint_event |-> sent_q.valid && (sent_q.cmd == maint_issue.cmd) &&
+        (sent_q.rank == maint_issue.rank) && (sent_q.ba == maint_issue.ba));
 
   // The request is still visible in the cycle after its issue; issuing it again there is a bug.
   a_no_repeat_issue :
@@ -153,15 +151,36 @@ module qdc_refresh_checker
         ((ref_tc_maint_o.cmd != CMD_RFMAB) || rfm_all_bank_q) &&
         ((ref_tc_maint_o.cmd != CMD_RFMSB) || !rfm_all_bank_q));
 
-  // Each refresh or RFM follows a precharge of exactly its banks.
-  a_precharged_first :
+  // After bring-up a precharge is asked for only while one of its banks is open, and a refresh or
+  // RFM only once all of them are closed, as the bank state showed in the cycle it was formed.
+  logic [NUM_BANK-1:0] bank_open;
+  logic [NUM_BANK-1:0] bank_open_q;
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < NUM_BANK; bank++) begin
+      bank_open[bank] = tc_bank_state_i[bank].open;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_open_q <= '0;
+    end else begin
+      bank_open_q <= bank_open;
+    end
+  end
+
+  a_precharge_of_open_banks :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (maint_event && ref_type_cmd(
-      maint_issue.cmd
-  )) |-> (last_maint_q.valid && (last_maint_q.rank == maint_issue.rank) && (all_bank_cmd(
-      maint_issue.cmd
-  ) ? (last_maint_q.cmd == CMD_PREAB) :
-      ((last_maint_q.cmd == CMD_PRESB) && (last_maint_q.ba == maint_issue.ba)))));
+    (ref_tc_maint_o.valid && ref_sched_init_done_o && !ref_type_cmd(
+      ref_tc_maint_o.cmd
+  )) |-> ((bank_open_q & request_banks) != '0));
+
+  a_refresh_of_closed_banks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (ref_tc_maint_o.valid && ref_type_cmd(
+      ref_tc_maint_o.cmd
+  )) |-> ((bank_open_q & request_banks) == '0));
 
   // BLOCK AROUND REFRESH AND RFM
   a_refresh_blocked :
@@ -193,31 +212,48 @@ module qdc_refresh_checker
           !ref_sched_init_done_o || ((ref_sched_block_o & unit_banks) == unit_banks));
   end
 
-  // JOB CHOICE
+  // SEQUENCE STARTS
   // A refresh that is not urgent starts only on a unit with nothing queued, or with its count at
-  // the budget, and within the pull-in limit.
-  logic        [$clog2(NUM_UNIT)-1:0] job_unit;
-  logic signed [          OWED_W-1:0] job_owed;
-  logic signed [          OWED_W-1:0] pull_in_floor;
-  logic signed [          OWED_W-1:0] postpone_limit;
+  // the budget, and within the pull-in limit. An RFM never starts on a unit whose refresh is
+  // urgent.
+  logic signed [OWED_W-1:0] pull_in_floor;
+  logic signed [OWED_W-1:0] postpone_limit;
 
-  assign job_unit = {job_rank_i, job_ba_i};
-  assign job_owed = unit_owed_i[job_unit];
-  assign pull_in_floor = -$signed({2'b00, cfg_i.refresh.pullin_max});
+  assign pull_in_floor  = -$signed({2'b00, cfg_i.refresh.pullin_max});
   assign postpone_limit = $signed({2'b00, cfg_i.refresh.postpone_max});
 
-  a_postponed_while_queued :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (job_start_i && !job_rfm_i) |->
-        unit_urgent_i[job_unit] || !unit_queued_i[job_unit] || (job_owed == postpone_limit));
+  for (genvar unit = 0; unit < NUM_UNIT; unit++) begin : gen_start
+    a_postponed_while_queued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (seq_start_i[unit] && !seq_start_rfm_i[unit]) |->
+          unit_urgent_i[unit] || !unit_queued_i[unit] ||
+          ($signed(
+        unit_owed_i[unit]
+    ) == postpone_limit));
 
-  a_pull_in_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (job_start_i && !job_rfm_i) |-> (job_owed > pull_in_floor));
+    a_pull_in_limit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (seq_start_i[unit] && !seq_start_rfm_i[unit]) |->
+          ($signed(
+        unit_owed_i[unit]
+    ) > pull_in_floor));
 
-  a_urgent_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (job_start_i && (unit_urgent_i != '0)) |-> !job_rfm_i && unit_urgent_i[job_unit]);
+    a_urgent_first :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (seq_start_i[unit] && seq_start_rfm_i[unit]) |-> !unit_urgent_i[unit]);
+  end
+
+  // Same-bank mode never blocks a whole rank for one bank set.
+  for (genvar rank = 0; rank < NUM_RANK; rank++) begin : gen_rank
+    a_no_rank_block_same_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      (same_bank_q && !rfm_all_bank_q && enable_q &&
+       ((ref_sched_block_o & banks_of(
+        1'b1, RANK_W'(rank), '0
+    )) == banks_of(
+        1'b1, RANK_W'(rank), '0
+    ))) |-> ((unit_urgent_i[NUM_BA*rank+:NUM_BA] | seq_hold_i[NUM_BA*rank+:NUM_BA]) == '1));
+  end
 
   // INIT ORDER
   a_init_only_preab :
@@ -243,14 +279,22 @@ module qdc_refresh_checker
 
   c_refresh_postponed :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    job_start_i && !job_rfm_i && (job_owed > 1));
+    seq_start_i[0] && !seq_start_rfm_i[0] && ($signed(
+      unit_owed_i[0]
+  ) > 1));
 
   c_refresh_pulled_in :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    job_start_i && !job_rfm_i && (job_owed < 0));
+    seq_start_i[0] && !seq_start_rfm_i[0] && ($signed(
+      unit_owed_i[0]
+  ) < 0));
 
   c_rfm :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) job_start_i && job_rfm_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (seq_start_i & seq_start_rfm_i) != '0);
+
+  c_sequences_overlap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $countones(seq_hold_i) > 1);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

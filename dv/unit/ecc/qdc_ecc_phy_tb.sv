@@ -73,6 +73,7 @@ module qdc_ecc_phy_tb
     input  logic [            WQ_DEPTH*BANK_W-1:0] wq_bank_i,
     input  logic [                   NUM_PART-1:0] part_urgent_i,
     input  logic [                   NUM_BANK-1:0] rfm_pending_i,
+    input  logic [                   NUM_BANK-1:0] bank_open_i,
     output logic                                   maint_valid_o,
     output logic [           $bits(qdc_cmd_e)-1:0] maint_cmd_o,
     output logic [                     RANK_W-1:0] maint_rank_o,
@@ -200,9 +201,10 @@ module qdc_ecc_phy_tb
   assign rd_data_o      = rd_burst.data;
 
   // REFRESH
-  qdc_sched_entry_t rq_entry[RQ_DEPTH];
-  qdc_sched_entry_t wq_entry[WQ_DEPTH];
+  qdc_sched_entry_t rq_entry  [RQ_DEPTH];
+  qdc_sched_entry_t wq_entry  [WQ_DEPTH];
   qdc_maint_req_t   maint;
+  qdc_bank_state_t  bank_state[NUM_BANK];
 
   always_comb begin
     for (int unsigned entry = 0; entry < RQ_DEPTH; entry++) begin
@@ -210,6 +212,10 @@ module qdc_ecc_phy_tb
       rq_entry[entry].valid = rq_valid_i[entry];
       rq_entry[entry].bank  = rq_bank_i[entry*BANK_W+:BANK_W];
       rq_entry[entry].part  = rq_part_i[entry*PART_W+:PART_W];
+    end
+    for (int unsigned bank = 0; bank < NUM_BANK; bank++) begin
+      bank_state[bank]      = '0;
+      bank_state[bank].open = bank_open_i[bank];
     end
     for (int unsigned entry = 0; entry < WQ_DEPTH; entry++) begin
       wq_entry[entry]       = '0;
@@ -223,6 +229,7 @@ module qdc_ecc_phy_tb
       .rst_ni               (rst_ni),
       .cfg_i                (cfg),
       .tc_issue_i           (tc_issue),
+      .tc_bank_state_i      (bank_state),
       .rq_sched_entry_i     (rq_entry),
       .wq_sched_entry_i     (wq_entry),
       .part_urgent_i        (part_urgent_i),

@@ -1,6 +1,6 @@
 """Directed tests of the refresh unit: bring-up, postponement, pull-in, urgent blocking, same-bank
-refresh and the RFM sequence. Bounds and orders are those of the specification's refresh and row
-hammer section, checked from the commands that show on the maintenance lane."""
+refresh, overlapping sequences and RFM. Bounds and orders are those of the specification's refresh
+and row hammer section, checked from the commands that show on the maintenance lane."""
 
 import random
 
@@ -79,14 +79,24 @@ def val(signal) -> int:
 class Bench:
     """Drives the refresh unit as the timing checker and the row-hammer tracker would.
 
-    A held maintenance request is issued after a random delay and shows on tc_issue lane 3 in the
-    next cycle, and never in the cycle right after an issue. RFM-pending bits are cleared in the
-    cycle after the RFM that covers them shows on tc_issue."""
+    A maintenance request is issued after a random delay and shows on tc_issue lane 3 in the next
+    cycle, and never in the cycle right after an issue. A refresh or RFM is refused while one of its
+    banks is open or was closed less than rp_cycles ago. Traffic opens every bank that is not
+    blocked in each cycle unless reopen is cleared, and PREab and PREsb close their banks in the
+    bank state of the cycle that shows them. RFM-pending bits are cleared in the cycle after the RFM
+    that covers them shows on tc_issue."""
 
     def __init__(self, dut, rng, busy=0.3):
         self.dut = dut
         self.rng = rng
         self.busy = busy
+        self.reopen = True
+        self.rp_cycles = 0
+        self.open = 0
+        self.closed_at = [-1000] * NUM_BANK
+        self.open_when_asked = {}  # cycle of a shown precharge: its banks open when it was asked for
+        self.seen_open = 0
+        self.asked_open = 0
         self.now = 0
         self.log = []  # (cycle, clock, cmd, rank, ba)
         self.blocks = []  # block vector per cycle
@@ -99,7 +109,6 @@ class Bench:
         self.clear_next = 0
         self.stall_until = 0  # no issue before this cycle
         self.stream_rank = None  # rank given a column command every cycle, on an unblocked bank
-        self.shown_col_rank = None
 
     def set_pending(self, banks):
         self.pending |= bits(banks)
@@ -131,35 +140,47 @@ class Bench:
         if self.next_entry is not None:
             cycle, clock, cmd, rank, ba = self.next_entry
             self.log.append(self.next_entry)
+            covered = bits(banks_of(cmd, rank, ba))
             if cmd in REFRESH | RFM:
-                covered = bits(banks_of(cmd, rank, ba))
                 assert block & covered == covered, \
                     f"{NAMES[cmd]} rank {rank} ba {ba} at cycle {cycle} with its banks not blocked"
             if cmd in RFM:
-                self.clear_next = bits(banks_of(cmd, rank, ba))
+                self.clear_next = covered
+            if cmd in PRECHARGE:
+                self.open_when_asked[cycle] = self.asked_open & covered
+                self.open &= ~covered
+                for bank in banks_of(cmd, rank, ba):
+                    self.closed_at[bank] = cycle
+        if self.reopen and self.init_done_cycle is not None:
+            self.open |= ~self.blocks[-2] & ((1 << NUM_BANK) - 1) if len(self.blocks) > 1 else 0
+        dut.bank_open_i.value = self.open
         if self.init_done_cycle is None and val(dut.init_done_o):
             self.init_done_cycle = self.now
 
-        # S2: decide on this cycle's request. An all-bank or bank-set command is refused in a
-        # cycle that shows another command to its rank, as the timing checker does.
-        touched_rank = self.shown_col_rank
+        # S2: decide on this cycle's request, with the bank state the unit saw when it formed it
         self.next_word = 0
         self.next_entry = None
-        self.shown_col_rank = None
         if self.stream_rank is not None:
             free = [bank for bank in rank_banks(self.stream_rank) if not (block >> bank) & 1]
             if free:
                 bank = self.rng.choice(free)
                 self.next_word |= pack_issue(valid=1, cmd=CMD_RD, rank=bank >> 5,
                                              bg=(bank >> 2) & 7, ba=bank & 3)
-                self.shown_col_rank = self.stream_rank
         valid = val(dut.maint_valid_o)
         rank = val(dut.maint_rank_o)
-        if valid and not self.issued_last and self.now >= self.stall_until \
-                and rank != touched_rank and self.rng.random() >= self.busy:
-            cmd = val(dut.maint_cmd_o)
-            ba = val(dut.maint_ba_o)
+        cmd = val(dut.maint_cmd_o)
+        ba = val(dut.maint_ba_o)
+        asked_open = self.seen_open
+        self.seen_open = self.open
+        refused = False
+        if valid and cmd in REFRESH | RFM:
+            covered = banks_of(cmd, rank, ba)
+            refused = bool(bits(covered) & self.open) or \
+                any(self.now - self.closed_at[bank] < self.rp_cycles for bank in covered)
+        if valid and not refused and not self.issued_last and self.now >= self.stall_until \
+                and self.rng.random() >= self.busy:
             assert val(dut.maint_bg_o) == 0, "maintenance request with a bank group"
+            self.asked_open = asked_open
             slot = self.rng.randrange(SLOTS)
             self.next_word |= pack_issue(valid=1, slot=slot, cmd=cmd, rank=rank, ba=ba) \
                 << (LANE_MAINT * ISSUE_W)
@@ -297,27 +318,37 @@ def check_postponed(bench, unit, postpone_max, t_refi=T_REFI):
         f"unit {unit} never reached its budget: {counts}"
 
 
-def check_precharged_first(bench, start=0):
-    """Every refresh and RFM follows a precharge of exactly its banks, with nothing between."""
+def check_precharged_first(bench, start=0, expect_precharges=True):
+    """After bring-up, every PREab and PREsb was asked for while one of its banks was open. With
+    traffic reopening the banks, every refresh and RFM follows a precharge of exactly its banks,
+    with no other command of those banks between."""
     log = bench.commands(start)
-    for previous, entry in zip(log, log[1:]):
-        cycle, _, cmd, rank, ba = entry
-        if cmd in REFRESH | RFM:
-            _, _, pre_cmd, pre_rank, pre_ba = previous
-            expected = CMD_PREAB if cmd in ALL_BANK else CMD_PRESB
-            assert pre_cmd == expected and pre_rank == rank and \
-                (cmd in ALL_BANK or pre_ba == ba), \
-                f"{NAMES[cmd]} at cycle {cycle} follows {NAMES.get(pre_cmd)} rank {pre_rank} ba {pre_ba}"
+    for cycle, _, cmd, rank, ba in log:
+        if cmd in PRECHARGE and bench.init_done_cycle is not None and cycle > bench.init_done_cycle:
+            assert bench.open_when_asked[cycle], \
+                f"{NAMES[cmd]} rank {rank} ba {ba} at cycle {cycle} asked for with its banks closed"
+    if not expect_precharges:
+        return
+    for index, (cycle, _, cmd, rank, ba) in enumerate(log):
+        if cmd not in REFRESH | RFM:
+            continue
+        covered = banks_of(cmd, rank, ba)
+        before = [entry for entry in log[:index] if banks_of(entry[2], entry[3], entry[4]) & covered]
+        assert before, f"{NAMES[cmd]} at cycle {cycle} with no precharge before it"
+        _, _, pre_cmd, pre_rank, pre_ba = before[-1]
+        expected = CMD_PREAB if cmd in ALL_BANK else CMD_PRESB
+        assert pre_cmd == expected and pre_rank == rank and \
+            (cmd in ALL_BANK or pre_ba == ba), \
+            f"{NAMES[cmd]} at cycle {cycle} follows {NAMES.get(pre_cmd)} rank {pre_rank} ba {pre_ba}"
 
 
-def check_block_release(bench, start, end=None, same_rank=False):
-    """A bank's block falls only in the cycle after a refresh or RFM that covers it showed, or with
-    same_rank, one of its rank."""
+def check_block_release(bench, start, end=None):
+    """A bank's block falls only in the cycle after a refresh or RFM that covers it showed."""
     end = end if end is not None else len(bench.blocks)
     shown = {}
     for cycle, _, cmd, rank, ba in bench.log:
         if cmd in REFRESH | RFM:
-            covered = rank_banks(rank) if same_rank else banks_of(cmd, rank, ba)
+            covered = banks_of(cmd, rank, ba)
             shown[cycle] = shown.get(cycle, 0) | bits(covered)
     for index in range(max(start, 1), end):
         fallen = bench.blocks[index - 1] & ~bench.blocks[index]
@@ -545,22 +576,97 @@ async def test_refresh_mode_sampled_at_enable(dut):
 
 @cocotb.test()
 async def test_refresh_same_bank_under_rank_stream(dut):
-    """A column command to rank 0 in every cycle keeps bank-set commands of that rank from issuing,
-    because they need a cycle in which the rank took no command. Refresh still meets its bounds.
-    The interval is 200 cycles, because each bank-set command of rank 0 now waits for the rank."""
+    """A column command to rank 0 in every cycle holds no bank-set command back, and only whole
+    bank sets are blocked, never the rank."""
     postpone_max = 1
-    t_refi = 1600
-    bench = await start(dut, 231, busy=0.2, same_bank=1, postpone_max=postpone_max, t_refi=t_refi,
+    bench = await start(dut, 231, busy=0.2, same_bank=1, postpone_max=postpone_max,
                         queued=rank_banks(0) | rank_banks(1))
     await bench.run(60)
     bench.stream_rank = 0
     await bench.run(2000)
-    check_bounds(bench, postpone_max, 0, same_bank=1, t_refi=t_refi)
+    check_bounds(bench, postpone_max, 0, same_bank=1)
     check_precharged_first(bench, bench.init_done_cycle)
-    check_block_release(bench, bench.init_done_cycle, same_rank=True)
+    check_block_release(bench, bench.init_done_cycle)
+    for block in bench.blocks:
+        for ba in range(NUM_BA):
+            set_bits = bits(set_banks(0, ba))
+            assert block & set_bits in (0, set_bits), f"part of a bank set blocked: {block:#x}"
     streamed = [cycle for cycle, _, cmd, rank, _ in bench.log if cmd == CMD_REFSB and rank == 0
                 and cycle > 60]
-    assert len(streamed) >= 4 * 8, f"{len(streamed)} REFsb of rank 0 under the stream"
+    assert len(streamed) >= 4 * 15, f"{len(streamed)} REFsb of rank 0 under the stream"
+
+
+# CLOSED BANKS, OVERLAP AND QUEUED READS
+@cocotb.test()
+async def test_refresh_closed_banks_skip_precharge(dut):
+    """With no traffic the banks stay closed after bring-up, so every refresh goes out without a
+    precharge, in both modes."""
+    for same_bank in (0, 1):
+        if same_bank:
+            bench.enable(0)
+            await bench.run(3)
+            dut.cfg_same_bank_i.value = 1
+            first = len(bench.log)
+            bench.enable()
+        else:
+            bench = await start(dut, 241, busy=0.2)
+            bench.reopen = False
+            first = 0
+        await bench.run(600)
+        log = bench.log[first:]
+        refs = [cmd for _, _, cmd, _, _ in log if cmd in REFRESH]
+        assert refs and set(refs) == {CMD_REFSB if same_bank else CMD_REFAB}, refs
+        assert [cmd for _, _, cmd, _, _ in log if cmd in PRECHARGE] == [CMD_PREAB, CMD_PREAB], \
+            "a precharge besides the two of bring-up"
+        check_bounds(bench, 4, 0, same_bank=same_bank, start=None)
+
+
+@cocotb.test()
+async def test_refresh_sequences_overlap(dut):
+    """Eight urgent bank sets whose refresh waits tRP after its precharge: the precharges of other
+    sets go out in that wait, and no set is blocked longer than its own sequence needs."""
+    bench = await start(dut, 251, busy=0.0, same_bank=1, postpone_max=0,
+                        queued=rank_banks(0) | rank_banks(1))
+    bench.rp_cycles = 6
+    await bench.run(150)
+    check_bounds(bench, 0, 0, same_bank=1)
+    check_precharged_first(bench, bench.init_done_cycle)
+    check_block_release(bench, bench.init_done_cycle)
+    log = bench.commands(bench.init_done_cycle)
+    overlapped = 0
+    for unit in refresh_units(1, 1):
+        pre = next(cycle for cycle, _, cmd, r, b in log if cmd == CMD_PRESB and (r, b) == unit)
+        ref = next(cycle for cycle, _, cmd, r, b in log if cmd == CMD_REFSB and (r, b) == unit)
+        others = [cycle for cycle, _, cmd, r, b in log if pre < cycle < ref and (r, b) != unit]
+        overlapped += bool(others)
+        assert ref - pre <= bench.rp_cycles + 2 * NUM_RANK * NUM_BA, (unit, pre, ref)
+    assert overlapped >= 6, f"only {overlapped} sequences had another set's command inside them"
+
+
+@cocotb.test()
+async def test_refresh_queued_reads_go_first(dut):
+    """A bank set at its budget blocks its banks only once the reads queued for it at the start
+    have gone, or after 32 cycles, whichever comes first."""
+    drain_max = 32
+    held = set_banks(0, 1)
+    served = set_banks(0, 2)
+    bench = await start(dut, 261, busy=0.0, same_bank=1, postpone_max=1, queued=held | served)
+    while bench.init_done_cycle is None:
+        await bench.step()
+    clear_at = bench.init_done_cycle + 40
+    while bench.now < clear_at:
+        await bench.step()
+        assert block_at(bench, bench.now) & bits(served) == 0, \
+            f"set (0, 2) blocked at cycle {bench.now} with its reads still queued"
+    set_queue(dut, held)
+    await bench.run(4)
+    assert block_at(bench, bench.now) & bits(served) == bits(served), \
+        "set (0, 2) not blocked within four cycles of its reads leaving"
+    await bench.run(80)
+    first_block = next(cycle for cycle in range(bench.init_done_cycle, bench.now + 1)
+                       if block_at(bench, cycle) & bits(held))
+    assert first_block - bench.init_done_cycle > drain_max, first_block - bench.init_done_cycle
+    check_bounds(bench, 1, 0, same_bank=1)
 
 
 # RFM
