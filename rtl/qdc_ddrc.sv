@@ -357,6 +357,7 @@ module qdc_ddrc
     .rst_ni               (rst_core_n),
     .cfg_i                (cfg),
     .tc_issue_i           (tc_issue),
+    .tc_bank_state_i      (tc_bank_state),
     .rq_sched_entry_i     (rq_sched_entry),
     .wq_sched_entry_i     (wq_sched_entry),
     .part_urgent_i        (part_order.urgent),
