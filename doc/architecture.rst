@@ -134,11 +134,10 @@ between -PULLIN_MAX and POSTPONE_MAX + 1. One refresh is owed at the start.
 
 - A rank or set whose owed count is positive is refreshed at once when no queued request targets it, and pulled in
   while it stays idle and its count is above -PULLIN_MAX.
-- A count above POSTPONE_MAX makes the refresh urgent. Among several urgent sets, those without a read of an urgent
-  partition go first.
-- While a refresh or RFM sequence runs, its banks are blocked for column commands and ACTs. The unit sends PREab or
-  PREsb and then REFab, REFsb, RFMab or RFMsb on the maintenance lane, one request held until the timing checker
-  issues it.
+- A count above POSTPONE_MAX makes the refresh urgent, and its banks are blocked from the next cycle.
+- Each rank and bank set, which we call a unit, runs its own refresh or RFM sequence, so sequences of different
+  units overlap. An urgent refresh of a unit goes before its RFM, and an RFM before a refresh at the budget or an
+  idle one.
 
 The refresh unit finds idle ranks and sets from a registered per-bank vector of queued requests, built from the
 queues' scheduler entries. It drives ``ref_sched_block[63:0]``, one bit per bank, which the scheduler ANDs into its
@@ -153,18 +152,34 @@ one at a time instead of all together at the boundary (TR-6), and in all-bank mo
 apart. A unit that has not been served by the next boundary turns urgent and is blocked at once, with a whole
 interval left before its bound.
 
-The unit runs one refresh or RFM job at a time, chosen in the order urgent refresh, RFM, refresh at the budget and
-idle refresh, and within a class in turn after the unit last served. A job blocks its banks from the cycle after it starts and asks for its
-precharge three cycles later, when picks made before the block have passed S2. We added three rules that keep the
-maintenance lane moving:
+Sequences
+~~~~~~~~~
 
-- The timing checker issues an all-bank or bank-set command only after a cycle in which its rank took no command.
-  If a waiting bank-set command sees its rank busy for eight cycles in a row, the job blocks the whole rank until
-  its command issues.
-- A refresh that is not urgent does not start within tRFC (tRFCsb in same-bank mode) of the last refresh or RFM
-  over the same banks, so it never holds the lane while those banks are still busy.
-- After an RFM issues, pending bits are ignored for four cycles, which covers the tracker's clear and the unit's
-  own two registers on the pending bits.
+A sequence has three states per unit:
+
+- Drain. A sequence that is not urgent records the read-queue entries waiting for its banks when it starts. Its
+  banks are not blocked yet, and the hold begins once none of those entries still waits for a command on those
+  banks, after 32 cycles, or when the unit turns urgent. Entries of banks that are blocked already (another unit's
+  hold, or RFM-pending) are not waited for, because they cannot go.
+- Hold. The unit's banks are blocked from the next cycle. The unit asks for PREab or PREsb while one of its banks is
+  open in ``tc_bank_state`` and for its REF or RFM once all are closed, so a closed set goes straight to its refresh.
+  An ACT picked before the block can still reopen a bank, and the unit then asks for the precharge again.
+- The hold ends when the REF or RFM shows on ``tc_issue``. The timing checker keeps the banks busy for tRFC or
+  tRFCsb from there, so the block covers only the precharge and the refresh command itself.
+
+Held units share the maintenance lane one request a cycle. The request is formed afresh every cycle, in turn after
+the unit that had the lane last, with units that hold no read of an urgent partition first (DR-12). A refresh that
+is not urgent does not start within tRFC (tRFCsb in same-bank mode) of the last refresh or RFM over the same banks,
+so it never takes the lane while those banks are still busy. After an RFM issues, pending bits are ignored for four
+cycles, which covers the tracker's clear and the unit's own two registers on the pending bits.
+
+The timing checker takes a maintenance command in any cycle the rules allow, the cycle after another command of its
+rank included. Its view of each rank and bank set (slots at which every bank could take a precharge or a refresh,
+and whether all are closed) is registered from the bank timers as the current cycle's commands leave them. A
+refresh waits for tRP after the last precharge of each of its banks, kept in a refresh timer per bank that leaves out
+tRC. The only request it cannot take is one in the cycle after an issue, because the refresh unit sees the issue
+only then. A single-bank PRE on the maintenance port, which the refresh unit never sends, goes out on lane 2 in a
+cycle without a second row pick.
 
 The row-hammer tracker keeps one 480-bit word per bank, 16 pairs of a 16-bit row and a 14-bit count, in one
 32 x 480 RAM per rank behind ``qdc_ram_1r1w`` (``qdc_rh_table``, one per rank). A rank issues at most one ACT per
