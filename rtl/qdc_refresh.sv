@@ -367,9 +367,27 @@ module qdc_refresh
   logic       [ NUM_UNIT-1:0] want_refresh;
   logic       [HOLDOFF_W-1:0] holdoff_q;
 
+  // While one rank is held or in its tRFC, the queues can fill with its requests, so the other
+  // rank looks idle. In all-bank mode an idle refresh therefore waits for the other rank.
+  logic [NUM_RANK-1:0] rank_busy;
+  logic [NUM_UNIT-1:0] other_rank_busy;
+
+  always_comb begin
+    for (int unsigned rank = 0; rank < NUM_RANK; rank++) begin
+      rank_busy[rank] = 1'b0;
+      for (int unsigned ba = 0; ba < NUM_BA; ba++) begin
+        rank_busy[rank] |= (seq_state_q[NUM_BA*rank+ba] != SEQ_IDLE) || unit_cooling[NUM_BA*rank+ba];
+      end
+    end
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      other_rank_busy[unit] = !same_bank_q &&
+          |(rank_busy & ~(NUM_RANK'(1) << (unit / NUM_BA)));
+    end
+  end
+
   assign want_rfm = (holdoff_q == '0) ? unit_rfm_q : '0;
   assign want_refresh = unit_urgent | unit_at_budget |
-      (unit_pull_ok & ~unit_queued_q & ~unit_cooling);
+      (unit_pull_ok & ~unit_queued_q & ~unit_cooling & ~other_rank_busy);
 
   always_comb begin
     for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
@@ -422,6 +440,7 @@ module qdc_refresh
   always_comb begin
     for (int unsigned entry = 0; entry < RQ_DEPTH; entry++) begin
       read_waiting[entry] = rq_sched_entry_i[entry].valid &&
+          part_urgent_i[rq_sched_entry_i[entry].part] &&
           !block_q[rq_sched_entry_i[entry].bank] &&
           !rh_ref_rfm_pending_i[rq_sched_entry_i[entry].bank];
       for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin

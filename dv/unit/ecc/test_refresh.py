@@ -645,12 +645,16 @@ async def test_refresh_sequences_overlap(dut):
 
 @cocotb.test()
 async def test_refresh_queued_reads_go_first(dut):
-    """A bank set at its budget blocks its banks only once the reads queued for it at the start
-    have gone, or after 32 cycles, whichever comes first."""
+    """A bank set at its budget blocks its banks only once the reads of urgent partitions queued for
+    it at the start have gone, or after 32 cycles, whichever comes first. Reads of other partitions
+    do not hold it back."""
     drain_max = 32
+    step = T_REFI // 64 + 1  # cycles per eighth of the interval
     held = set_banks(0, 1)
     served = set_banks(0, 2)
-    bench = await start(dut, 261, busy=0.0, same_bank=1, postpone_max=1, queued=held | served)
+    plain = set_banks(0, 3)
+    bench = await start(dut, 261, busy=0.0, same_bank=1, postpone_max=1,
+                        queued=held | served | plain, urgent_banks=held | served)
     while bench.init_done_cycle is None:
         await bench.step()
     clear_at = bench.init_done_cycle + 40
@@ -658,14 +662,18 @@ async def test_refresh_queued_reads_go_first(dut):
         await bench.step()
         assert block_at(bench, bench.now) & bits(served) == 0, \
             f"set (0, 2) blocked at cycle {bench.now} with its reads still queued"
-    set_queue(dut, held)
+    set_queue(dut, held | plain, urgent_banks=held)
     await bench.run(4)
     assert block_at(bench, bench.now) & bits(served) == bits(served), \
         "set (0, 2) not blocked within four cycles of its reads leaving"
     await bench.run(80)
-    first_block = next(cycle for cycle in range(bench.init_done_cycle, bench.now + 1)
-                       if block_at(bench, cycle) & bits(held))
-    assert first_block - bench.init_done_cycle > drain_max, first_block - bench.init_done_cycle
+
+    def first_block(banks):
+        return next(cycle for cycle in range(bench.init_done_cycle, bench.now + 1)
+                    if block_at(bench, cycle) & bits(banks)) - bench.init_done_cycle
+
+    assert first_block(held) > drain_max, first_block(held)
+    assert first_block(plain) <= 3 * step + 8, f"set (0, 3) blocked {first_block(plain)} cycles after init"
     check_bounds(bench, 1, 0, same_bank=1)
 
 
