@@ -133,7 +133,9 @@ keeps an owed count per rank (all-bank mode) or per bank set (same-bank mode), r
 between -PULLIN_MAX and POSTPONE_MAX + 1. One refresh is owed at the start.
 
 - A rank or set whose owed count is positive is refreshed at once when no queued request targets it, and pulled in
-  while it stays idle and its count is above -PULLIN_MAX.
+  while it stays idle and its count is above -PULLIN_MAX. In all-bank mode such an idle refresh waits while the
+  other rank is held or in its tRFC, because the queues can then be full of that rank's requests, and refreshing
+  both ranks together would stall every partition.
 - A count above POSTPONE_MAX makes the refresh urgent, and its banks are blocked from the next cycle.
 - Each rank and bank set, which we call a unit, runs its own refresh or RFM sequence, so sequences of different
   units overlap. An urgent refresh of a unit goes before its RFM, and an RFM before a refresh at the budget or an
@@ -157,10 +159,11 @@ Sequences
 
 A sequence has three states per unit:
 
-- Drain. A sequence that is not urgent records the read-queue entries waiting for its banks when it starts. Its
-  banks are not blocked yet, and the hold begins once none of those entries still waits for a command on those
-  banks, after 32 cycles, or when the unit turns urgent. Entries of banks that are blocked already (another unit's
-  hold, or RFM-pending) are not waited for, because they cannot go.
+- Drain. A sequence that is not urgent records the read-queue entries of urgent partitions waiting for its banks
+  when it starts. Its banks are not blocked yet, and the hold begins once none of those entries still waits for a
+  command on those banks, after 32 cycles, or when the unit turns urgent. Entries of banks that are blocked already
+  (another unit's hold, or RFM-pending) are not waited for, because they cannot go. Reads of other partitions are
+  left out, because under load they would keep every drain running to its limit.
 - Hold. The unit's banks are blocked from the next cycle. The unit asks for PREab or PREsb while one of its banks is
   open in ``tc_bank_state`` and for its REF or RFM once all are closed, so a closed set goes straight to its refresh.
   An ACT picked before the block can still reopen a bank, and the unit then asks for the precharge again.

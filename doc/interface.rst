@@ -485,9 +485,10 @@ first command after CTRL.ENABLE is set (clock t0), is that at every clock t each
 least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX. A REFab
 counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned with
 PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
-refresh falls due at its budget until it has issued. A refresh or RFM that is not yet due lets the reads queued for
-its banks when it starts go first, for at most 32 cycles, and only then stops column commands and ACTs to them.
-Refreshes and RFMs of different ranks and bank sets may be under way at the same time.
+refresh falls due at its budget until it has issued. A refresh or RFM that is not yet due lets the reads of urgent
+partitions (see Partition accounting) queued for its banks when it starts go first, for at most 32 cycles, and only
+then stops column commands and ACTs to them. Refreshes and RFMs of different ranks and bank sets may be under way at
+the same time.
 
 Row hammer is tracked per bank with a space-saving table of 16 entries, numbered 0 to 15, each a row and a count. An
 entry whose count is zero is empty and matches no row. An ACT of a row held in the table raises that entry's count by
