@@ -394,6 +394,7 @@ module qdc_ddrc
     .rst_ni               (rst_core_n),
     .cfg_i                (cfg_core),
     .tc_issue_i           (tc_issue),
+    .tc_bank_state_i      (tc_bank_state),
     .rq_sched_entry_i     (rq_ref_entry),
     .wq_sched_entry_i     (wq_ref_entry),
     .part_urgent_i        (part_order.urgent),
