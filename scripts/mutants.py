@@ -432,7 +432,8 @@ def run(args):
     for row in chosen:
         key = base_key(row)
         if key not in (None, "top") and key not in bases:
-            bases[key] = ([key], f"base-{row['unit']}")
+            # Named after the first row, because one unit can have rows with different killers.
+            bases[key] = ([key], f"base-{row['id']}")
     done = {key: False for key in bases}
     base_failed = []
     tasks = [("base", key) for key in bases if key == "top"]
