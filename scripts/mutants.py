@@ -421,6 +421,11 @@ def run(args):
     chosen = [row for row in rows
               if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
     skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
+    for row in chosen:
+        where, number = find_text(row)
+        if where == "moved":
+            print(f"{row['id']} runs at line {number} of {row['file']}, where its text now stands; make relocate "
+                  f"records the move")
 
     # Every killer also runs on the unchanged design. The top-level base run comes first and fills the compiler
     # cache, so a top-level mutant waits for it and then compiles only the generated files its line changes. A unit
