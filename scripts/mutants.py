@@ -429,7 +429,8 @@ def run(args):
 
     # Every killer also runs on the unchanged design. The top-level base run comes first and fills the compiler
     # cache, so a top-level mutant waits for it and then compiles only the generated files its line changes. A unit
-    # build is small, so unit rows start beside their base runs. Free workers take the long top-level rows first.
+    # build is small, so no unit row waits, and the unit base runs come last. Free workers take the long top-level
+    # rows first.
     bases = {}
     top_commands = sorted({row["test"] for row in chosen if base_key(row) == "top"})
     if top_commands:
@@ -443,8 +444,8 @@ def run(args):
     base_failed = []
     tasks = [("base", key) for key in bases if key == "top"]
     tasks += [("row", row) for row in chosen if base_key(row) == "top"]
-    tasks += [("base", key) for key in bases if key != "top"]
     tasks += [("row", row) for row in chosen if base_key(row) != "top"]
+    tasks += [("base", key) for key in bases if key != "top"]
     ready = threading.Condition()
     results = {}
 
