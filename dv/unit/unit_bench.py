@@ -21,7 +21,8 @@ def coverage_plusargs(results_xml):
     if not COVERAGE:
         return []
     path = Path(results_xml)
-    return [f"+verilator+coverage+file+{path.with_name(path.name.replace('results', 'coverage', 1)).with_suffix('.dat')}"]
+    data = path.with_name(path.name.replace("results", "coverage", 1)).with_suffix(".dat")
+    return [f"+verilator+coverage+file+{data}"]
 
 
 def checkers(pattern):
