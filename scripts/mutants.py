@@ -282,8 +282,9 @@ def failure_reason(work, logs):
 
 
 def check_types():
-    """Exception types raised by a check: assert, a cocotb time-out and every AssertionError subclass of dv/."""
-    names = {"AssertionError", "SimTimeoutError"}
+    """Exception types raised by a check: assert, a cocotb time-out, every AssertionError subclass of dv/, and the
+    APB host's PREADY watchdog and its PSLVERR check against the register model's expectation."""
+    names = {"AssertionError", "SimTimeoutError", "TimeoutError", "APBSlvErr", "APBPrivilegedErr", "APBInstructionErr"}
     pattern = re.compile(r"^class (\w+)\((\w+)\)", re.MULTILINE)
     found = [match.groups() for path in (ROOT / "dv").rglob("*.py") for match in pattern.finditer(path.read_text())]
     grew = True
