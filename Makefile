@@ -2,7 +2,7 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth clean
+.PHONY: ci lint elab test test-unit test-top coverage mutants model synth clean
 
 # The coverage step runs every test of `make test` with coverage on, so CI does not run the tests twice.
 ci: lint elab coverage formal mutants
@@ -48,7 +48,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py || status=1; \
 	exit $$status
 
-.PHONY: coverage-report relocate
+.PHONY: coverage-report relocate formal
 
 # Merges and reports the coverage files of an earlier run
 coverage-report:
