@@ -48,7 +48,7 @@ coverage:
 	$(PYTHON) scripts/coverage.py || status=1; \
 	exit $$status
 
-.PHONY: coverage-report relocate
+.PHONY: coverage-report relocate formal
 
 # Merges and reports the coverage files of an earlier run
 coverage-report:

@@ -282,8 +282,9 @@ def failure_reason(work, logs):
 
 
 def check_types():
-    """Exception types raised by a check: assert, a cocotb time-out and every AssertionError subclass of dv/."""
-    names = {"AssertionError", "SimTimeoutError"}
+    """Exception types raised by a check: assert, a cocotb time-out, every AssertionError subclass of dv/, and the
+    APB host's PREADY watchdog and its PSLVERR check against the register model's expectation."""
+    names = {"AssertionError", "SimTimeoutError", "TimeoutError", "APBSlvErr", "APBPrivilegedErr", "APBInstructionErr"}
     pattern = re.compile(r"^class (\w+)\((\w+)\)", re.MULTILINE)
     found = [match.groups() for path in (ROOT / "dv").rglob("*.py") for match in pattern.finditer(path.read_text())]
     grew = True
@@ -421,10 +422,16 @@ def run(args):
     chosen = [row for row in rows
               if (row["unit"] in enabled or args.only) and (not args.only or row["id"] in args.only)]
     skipped = [row["id"] for row in rows if row["unit"] not in enabled and not args.only]
+    for row in chosen:
+        where, number = find_text(row)
+        if where == "moved":
+            print(f"{row['id']} runs at line {number} of {row['file']}, where its text now stands; make relocate "
+                  f"records the move")
 
     # Every killer also runs on the unchanged design. The top-level base run comes first and fills the compiler
     # cache, so a top-level mutant waits for it and then compiles only the generated files its line changes. A unit
-    # build is small, so unit rows start beside their base runs. Free workers take the long top-level rows first.
+    # build is small, so no unit row waits, and the unit base runs come last. Free workers take the long top-level
+    # rows first.
     bases = {}
     top_commands = sorted({row["test"] for row in chosen if base_key(row) == "top"})
     if top_commands:
@@ -432,13 +439,14 @@ def run(args):
     for row in chosen:
         key = base_key(row)
         if key not in (None, "top") and key not in bases:
-            bases[key] = ([key], f"base-{row['unit']}")
+            # Named after the first row, because one unit can have rows with different killers.
+            bases[key] = ([key], f"base-{row['id']}")
     done = {key: False for key in bases}
     base_failed = []
     tasks = [("base", key) for key in bases if key == "top"]
     tasks += [("row", row) for row in chosen if base_key(row) == "top"]
-    tasks += [("base", key) for key in bases if key != "top"]
     tasks += [("row", row) for row in chosen if base_key(row) != "top"]
+    tasks += [("base", key) for key in bases if key != "top"]
     ready = threading.Condition()
     results = {}
 
