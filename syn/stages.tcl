@@ -1,12 +1,29 @@
-# A path launched by a flop begins at the clock port, so the flop's own pins
-# follow it in the list.
-proc start_pin {path_end} {
-  set pins [[$path_end path] pins]
-  set first [lindex $pins end]
-  if {[$first is_top_level_port] && [llength $pins] > 1 && [sta::is_clock_src $first]} {
-    return [lindex $pins end-1]
+# The pins of a path run from its end to its start. A path launched by a flop
+# begins at the clock port and runs through the clock tree, if there is one,
+# to the flop's clock pin.
+proc start_index {path_end} {
+  global register_clock_pins
+  if {![info exists register_clock_pins]} {
+    set register_clock_pins [dict create]
+    foreach pin [all_registers -edge_triggered -clock_pins] {
+      dict set register_clock_pins [get_full_name $pin] 1
+    }
   }
-  return $first
+  set pins [[$path_end path] pins]
+  set last [expr {[llength $pins] - 1}]
+  set first [lindex $pins $last]
+  if {[$first is_top_level_port] && [sta::is_clock_src $first]} {
+    for {set index [expr {$last - 1}]} {$index >= 0} {incr index -1} {
+      if {[dict exists $register_clock_pins [get_full_name [lindex $pins $index]]]} {
+        return $index
+      }
+    }
+  }
+  return $last
+}
+
+proc start_pin {path_end} {
+  return [lindex [[$path_end path] pins] [start_index $path_end]]
 }
 
 proc start_name {path_end} {
@@ -19,7 +36,7 @@ proc start_name {path_end} {
 
 proc logic_depth {path_end} {
   set instances {}
-  foreach pin [[$path_end path] pins] {
+  foreach pin [lrange [[$path_end path] pins] 0 [start_index $path_end]] {
     if {![$pin is_top_level_port]} {
       set name [get_full_name [$pin instance]]
       if {[lsearch -exact $instances $name] < 0} {
