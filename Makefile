@@ -66,8 +66,9 @@ synth:
 
 # LAYOUT
 # One layout run per unit at the reduced sizes, outside CI. The scheduler, timing checker, queues, accounting unit
-# and front end go first because they hold the deepest paths. PNR_UNITS picks other units.
-PNR_UNITS ?= qdc_scheduler qdc_read_queue qdc_write_queue qdc_axi_frontend \
+# and front end go first because they hold the deepest paths. The scheduler (about 72,000 cells reduced), the timing
+# checker and the accounting unit are too large for one run, so their parts are laid out. PNR_UNITS picks others.
+PNR_UNITS ?= qdc_sched_select qdc_sched_pick qdc_sched_bank qdc_read_queue qdc_write_queue qdc_axi_frontend \
 	qdc_bank_machine qdc_rank_timer qdc_bus_timer qdc_part_order \
 	qdc_refresh qdc_rh_tracker qdc_ecc_enc qdc_ecc_dec qdc_phy_if qdc_scrub qdc_ecc_log qdc_perf_counters qdc_regs
 PNR_SIZE ?= reduced
