@@ -330,6 +330,7 @@ package qdc_pkg;
     logic [19:0] act_window;
     logic [7:0]  act_cost;
     logic [7:0]  pre_cost;
+    logic [15:0] lag;  // units of 4096 in virtual time, 0 turns the hold off
   } qdc_acct_cfg_t;
 
   typedef struct packed {
@@ -355,6 +356,7 @@ package qdc_pkg;
     logic [NUM_PART-1:0]             urgent;
     logic [NUM_PART-1:0]             capped;
     logic [NUM_PART-1:0]             act_limited;
+    logic [NUM_PART-1:0]             lag_held;  // no ACT or PRE for host requests
   } qdc_part_order_t;
 
   // REGISTER OFFSETS (BYTES)
@@ -378,6 +380,7 @@ package qdc_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_SCHED_PAGE = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_REF_CFG = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_RH_CFG = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] REG_ACCT_LAG = 12'h06C;
   localparam logic [APB_ADDR_W-1:0] REG_ACCT_WINDOW = 12'h070;
   localparam logic [APB_ADDR_W-1:0] REG_ACCT_ACT_WINDOW = 12'h074;
   localparam logic [APB_ADDR_W-1:0] REG_ACCT_COST = 12'h078;

@@ -48,6 +48,7 @@ module qdc_regs_cfg
   logic                               wr_acct_window;
   logic                               wr_acct_act_window;
   logic                               wr_acct_cost;
+  logic                               wr_acct_lag;
   logic                               wr_part_commit;
   logic                               wr_part_cfg;
   tim_cas_reg_t                       wdata_cas;
@@ -79,7 +80,7 @@ module qdc_regs_cfg
       REG_ADDR_MAP, REG_HASH_BG01, REG_HASH_BG2_BA0, REG_HASH_BA1_RANK: locked = cfg_q.enable;
       REG_RH_CFG: locked = cfg_q.enable;
       REG_SCHED_WM, REG_SCHED_PAGE, REG_REF_CFG: ;
-      REG_ACCT_WINDOW, REG_ACCT_ACT_WINDOW, REG_ACCT_COST, REG_PART_COMMIT: ;
+      REG_ACCT_WINDOW, REG_ACCT_ACT_WINDOW, REG_ACCT_COST, REG_ACCT_LAG, REG_PART_COMMIT: ;
       default: hit_o = is_part_cfg;
     endcase
   end
@@ -132,6 +133,7 @@ module qdc_regs_cfg
   assign wr_acct_window = write_i && (apb_regs_addr_i == REG_ACCT_WINDOW);
   assign wr_acct_act_window = write_i && (apb_regs_addr_i == REG_ACCT_ACT_WINDOW);
   assign wr_acct_cost = write_i && (apb_regs_addr_i == REG_ACCT_COST);
+  assign wr_acct_lag = write_i && (apb_regs_addr_i == REG_ACCT_LAG);
   assign wr_part_commit = write_i && (apb_regs_addr_i == REG_PART_COMMIT);
   assign wr_part_cfg = write_i && is_part_cfg;
 
@@ -151,6 +153,7 @@ module qdc_regs_cfg
   rh_cfg_reg_t wdata_rh;
   window_reg_t wdata_window;
   acct_cost_reg_t wdata_cost;
+  acct_lag_reg_t wdata_lag;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign wdata_ctrl = ctrl_reg_t'(apb_regs_wdata_i);
@@ -166,6 +169,7 @@ module qdc_regs_cfg
   assign wdata_rh = rh_cfg_reg_t'(apb_regs_wdata_i);
   assign wdata_window = window_reg_t'(apb_regs_wdata_i);
   assign wdata_cost = acct_cost_reg_t'(apb_regs_wdata_i);
+  assign wdata_lag = acct_lag_reg_t'(apb_regs_wdata_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,6 +258,9 @@ module qdc_regs_cfg
       if (wr_acct_cost) begin
         cfg_q.acct.pre_cost <= wdata_cost.pre_cost;
         cfg_q.acct.act_cost <= wdata_cost.act_cost;
+      end
+      if (wr_acct_lag) begin
+        cfg_q.acct.lag <= wdata_lag.lag;
       end
     end
   end
@@ -439,6 +446,7 @@ module qdc_regs_cfg
           pre_cost: cfg_q.acct.pre_cost,
           act_cost: cfg_q.acct.act_cost
       };
+      REG_ACCT_LAG: rdata = acct_lag_reg_t'{reserved: '0, lag: cfg_q.acct.lag};
       REG_PART_COMMIT: rdata = APB_DATA_W'(commit_pending_q);
       default: begin
         if (is_part_cfg) begin

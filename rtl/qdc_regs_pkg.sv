@@ -112,6 +112,11 @@ package qdc_regs_pkg;
   } acct_cost_reg_t;
 
   typedef struct packed {
+    logic [15:0] reserved;
+    logic [15:0] lag;
+  } acct_lag_reg_t;
+
+  typedef struct packed {
     logic [7:0] act_limit;
     logic [5:0] reserve;
     logic [6:0] ceil_pct;
@@ -230,7 +235,13 @@ package qdc_regs_pkg;
           rh_threshold: 16'd4096,
           rfm_all_bank: 1'b0
       },
-      acct: '{window_len: 20'd20000, act_window: 20'd128, act_cost: 8'd8, pre_cost: 8'd8}
+      acct: '{
+          window_len: 20'd20000,
+          act_window: 20'd128,
+          act_cost: 8'd8,
+          pre_cost: 8'd8,
+          lag: 16'd512
+      }
   };
 
   localparam qdc_part_cfg_t PART_CFG_RESET = '{

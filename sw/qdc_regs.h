@@ -24,6 +24,7 @@
 #define QDC_REG_SCHED_PAGE       0x054u
 #define QDC_REG_REF_CFG          0x060u
 #define QDC_REG_RH_CFG           0x064u
+#define QDC_REG_ACCT_LAG         0x06Cu
 #define QDC_REG_ACCT_WINDOW      0x070u
 #define QDC_REG_ACCT_ACT_WINDOW  0x074u
 #define QDC_REG_ACCT_COST        0x078u
@@ -250,6 +251,11 @@
 #define QDC_RH_CFG_THRESHOLD_SHIFT  0u
 #define QDC_RH_CFG_THRESHOLD_WIDTH  14u
 #define QDC_RH_CFG_THRESHOLD_MASK   QDC_FIELD(QDC_RH_CFG_THRESHOLD)
+
+/* ACCT_LAG, DRAM clocks at weight 1 (4096 virtual-time units), 0 turns the hold off */
+#define QDC_ACCT_LAG_LAG_SHIFT  0u
+#define QDC_ACCT_LAG_LAG_WIDTH  16u
+#define QDC_ACCT_LAG_LAG_MASK   QDC_FIELD(QDC_ACCT_LAG_LAG)
 
 /* ACCT_WINDOW and ACCT_ACT_WINDOW, cycles */
 #define QDC_ACCT_WINDOW_LENGTH_SHIFT  0u

@@ -108,6 +108,7 @@ REGISTERS = [
         Field("pullin_max", 4, 3, 0, "refresh.pullin_max"),
     ]),
     Register("RH_CFG", 0x064, "RWL", [Field("rh_threshold", 0, 16, 4096, "refresh.rh_threshold")]),
+    Register("ACCT_LAG", 0x06C, "RW", [Field("lag", 0, 16, 512, "acct.lag")]),
     Register("ACCT_WINDOW", 0x070, "RW", [Field("length", 0, 20, 20000, "acct.window_len")]),
     Register("ACCT_ACT_WINDOW", 0x074, "RW", [Field("length", 0, 20, 128, "acct.act_window")]),
     Register("ACCT_COST", 0x078, "RW", [
@@ -371,7 +372,7 @@ CFG_LAYOUT = [
         ("same_bank", 1), ("postpone_max", 3), ("pullin_max", 3), ("rh_threshold", 16),
         ("rfm_all_bank", 1),
     ]),
-    ("acct", [("window_len", 20), ("act_window", 20), ("act_cost", 8), ("pre_cost", 8)]),
+    ("acct", [("window_len", 20), ("act_window", 20), ("act_cost", 8), ("pre_cost", 8), ("lag", 16)]),
 ]
 
 PART_LAYOUT = [("weight", 4), ("floor_pct", 7), ("ceil_pct", 7), ("reserve", 6), ("act_limit", 8)]
