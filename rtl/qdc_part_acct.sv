@@ -4,19 +4,21 @@ module qdc_part_acct
 #(
     parameter int unsigned VT_W = 32
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Only the accounting fields of the configuration are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_cfg_t         cfg_i,
-    input  qdc_part_cfg_t    part_cfg_i            [NUM_PART],
-    input  qdc_issue_t       tc_issue_i            [NUM_LANE],
-    input  qdc_sched_entry_t rq_sched_entry_i      [RQ_DEPTH],
-    input  qdc_sched_entry_t wq_sched_entry_i      [WQ_DEPTH],
+    input  qdc_cfg_t                        cfg_i,
+    input  qdc_part_cfg_t                   part_cfg_i             [NUM_PART],
+    input  qdc_issue_t                      tc_issue_i             [NUM_LANE],
+    input  qdc_sched_entry_t                rq_sched_entry_i       [RQ_DEPTH],
+    input  qdc_sched_entry_t                wq_sched_entry_i       [WQ_DEPTH],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic             ref_acct_init_done_i,
-    output logic             acct_regs_window_end_o,
-    output qdc_part_order_t  acct_part_order_o
+    input  logic                            sched_acct_write_mode_i,
+    input  logic             [NUM_BANK-1:0] ref_acct_block_i,
+    input  logic                            ref_acct_init_done_i,
+    output logic                            acct_regs_window_end_o,
+    output qdc_part_order_t                 acct_part_order_o
 );
 
   localparam int unsigned WINDOW_W = 20;
@@ -178,22 +180,63 @@ module qdc_part_acct
   end
 
   // BACKLOG
+  // The scrub read, write entry 63 and its fill belong to no partition. A fill counts as work
+  // of its write's partition in either direction, because the scheduler takes fills in both.
+  // Requests to a bank set closed for a refresh or RFM are backlogged but not counted as work
+  // for the lag hold.
+  localparam int unsigned NUM_SET = NUM_RANK * NUM_BA;
+
+  // Only the rank and bank bits name the set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [RANK_W+BA_W-1:0] set_of(input logic [BANK_W-1:0] bank);
+    return {bank[BANK_W-1-:RANK_W], bank[BA_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [ NUM_SET-1:0] set_blocked;
   logic [NUM_PART-1:0] backlogged;
   logic [NUM_PART-1:0] backlogged_q;
+  logic [NUM_PART-1:0] read_work;
+  logic [NUM_PART-1:0] fill_work;
+  logic [NUM_PART-1:0] write_work;
 
-  // The scrub read, write entry 63 and its fill belong to no partition.
+  always_comb begin
+    for (int r = 0; r < NUM_RANK; r++) begin
+      for (int ba = 0; ba < NUM_BA; ba++) begin
+        set_blocked[r*NUM_BA+ba] = 1'b1;
+        for (int bg = 0; bg < NUM_BG; bg++) begin
+          set_blocked[r*NUM_BA+ba] &= ref_acct_block_i[(r*NUM_BG+bg)*NUM_BA+ba];
+        end
+      end
+    end
+  end
+
   always_comb begin
     backlogged = '0;
+    read_work  = '0;
+    fill_work  = '0;
+    write_work = '0;
     for (int j = 0; j < RQ_DEPTH; j++) begin
       logic scrub_owned;
+      logic is_fill;
+      logic [NUM_PART-1:0] part_bit;
       scrub_owned = (rq_sched_entry_i[j].tag.kind == RTAG_SCRUB)
           || ((rq_sched_entry_i[j].tag.kind == RTAG_FILL)
               && (rq_sched_entry_i[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
-      backlogged |= (rq_sched_entry_i[j].valid && !scrub_owned)
+      is_fill = rq_sched_entry_i[j].tag.kind == RTAG_FILL;
+      part_bit = (rq_sched_entry_i[j].valid && !scrub_owned)
           ? (NUM_PART'(1) << rq_sched_entry_i[j].part) : '0;
+      backlogged |= part_bit;
+      if (!set_blocked[set_of(rq_sched_entry_i[j].bank)]) begin
+        read_work |= is_fill ? '0 : part_bit;
+        fill_work |= is_fill ? part_bit : '0;
+      end
     end
     for (int j = 0; j < WQ_SCRUB_IDX; j++) begin
-      backlogged |= wq_sched_entry_i[j].valid ? (NUM_PART'(1) << wq_sched_entry_i[j].part) : '0;
+      logic [NUM_PART-1:0] part_bit;
+      part_bit = wq_sched_entry_i[j].valid ? (NUM_PART'(1) << wq_sched_entry_i[j].part) : '0;
+      backlogged |= part_bit;
+      write_work |= set_blocked[set_of(wq_sched_entry_i[j].bank)] ? '0 : part_bit;
     end
   end
 
@@ -329,28 +372,45 @@ module qdc_part_acct
     end
   end
 
+  // CONTENDING PARTITIONS
+  // Work in the current direction of a partition that may take row commands. Only these set
+  // the minimum for the lag hold, so the partition at that minimum can always make progress.
+  logic [NUM_PART-1:0] contending;
+
+  assign contending = ((sched_acct_write_mode_i ? write_work : read_work) | fill_work)
+      & ~capped_q & ~act_limited_q;
+
   // ORDER
   logic [NUM_PART-1:0][PART_W-1:0] order;
   logic [NUM_PART-1:0]             urgent_order;
+  logic [NUM_PART-1:0]             lag_held;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_PART-1:0]             lag_contending;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   qdc_part_order #(
       .VT_W(VT_W)
   ) u_order (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .vt_i         (vt_q),
-      .urgent_i     (urgent_q),
-      .vmin_member_i(backlogged_q & ~capped_q),
-      .order_o      (order),
-      .urgent_o     (urgent_order),
-      .vmin_o       (vmin)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .vt_i            (vt_q),
+      .urgent_i        (urgent_q),
+      .vmin_member_i   (contending),
+      .lag_i           (acct_q.lag),
+      .order_o         (order),
+      .urgent_o        (urgent_order),
+      .vmin_o          (vmin),
+      .lag_held_o      (lag_held),
+      .lag_contending_o(lag_contending)
   );
 
   assign acct_part_order_o = '{
           order: order,
           urgent: urgent_order,
           capped: capped_q,
-          act_limited: act_limited_q
+          act_limited: act_limited_q,
+          lag_held: lag_held
       };
 
 endmodule

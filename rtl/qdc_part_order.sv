@@ -8,13 +8,17 @@ module qdc_part_order
     input logic rst_ni,
     input logic [VT_W-1:0] vt_i[NUM_PART],
     input logic [NUM_PART-1:0] urgent_i,
-    input logic [NUM_PART-1:0] vmin_member_i,  // backlogged and not capped
+    input logic [NUM_PART-1:0] vmin_member_i,  // contending partitions
+    input logic [15:0] lag_i,
     output logic [NUM_PART-1:0][PART_W-1:0] order_o,
     output logic [NUM_PART-1:0] urgent_o,  // the urgent bits the order was built from
-    output logic [VT_W-1:0] vmin_o
+    output logic [VT_W-1:0] vmin_o,
+    output logic [NUM_PART-1:0] lag_held_o,
+    output logic [NUM_PART-1:0] lag_contending_o  // the set lag_held_o was built from
 );
 
   localparam int unsigned COUNT_W = PART_W + 1;
+  localparam int unsigned LAG_W = (VT_W > 28) ? VT_W : 28;
 
   function automatic logic [NUM_PART-1:0][NUM_PART-1:0] number_order();
     logic [NUM_PART-1:0][NUM_PART-1:0] first;
@@ -142,5 +146,49 @@ module qdc_part_order
   assign order_o  = order_q;
   assign urgent_o = urgent_order_q;
   assign vmin_o   = vmin_q;
+
+  // LAG HOLD
+  // The partition that set Vmin is left out by name rather than by compare, because its
+  // virtual time may have moved past the limit since the minimum was taken.
+  logic [NUM_PART-1:0] lag_onehot_q;
+  logic [NUM_PART-1:0] lag_contending_q;
+  logic [   LAG_W-1:0] lag_limit;
+  logic [NUM_PART-1:0] lag_held;
+  logic [NUM_PART-1:0] lag_held_q;
+  logic [NUM_PART-1:0] lag_contending_out_q;
+
+  assign lag_limit = LAG_W'({lag_i, 12'h000});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_onehot_q     <= '0;
+      lag_contending_q <= '0;
+    end else begin
+      lag_onehot_q     <= vmin_onehot;
+      lag_contending_q <= vmin_member_q;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PART; p++) begin
+      logic [VT_W-1:0] offset;
+      offset = vt_q[p] - vmin_q;
+      lag_held[p] = (lag_i != '0) && (|lag_contending_q) && !urgent_q[p] && !lag_onehot_q[p]
+          && !offset[VT_W-1] && (LAG_W'(offset) > lag_limit);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lag_held_q           <= '0;
+      lag_contending_out_q <= '0;
+    end else begin
+      lag_held_q           <= lag_held;
+      lag_contending_out_q <= lag_contending_q;
+    end
+  end
+
+  assign lag_held_o       = lag_held_q;
+  assign lag_contending_o = lag_contending_out_q;
 
 endmodule

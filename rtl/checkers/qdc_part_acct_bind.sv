@@ -11,5 +11,8 @@ bind qdc_part_acct qdc_part_acct_checker #(
     .acct_regs_window_end_o(acct_regs_window_end_o),
     .acct_part_order_o     (acct_part_order_o),
     .vt_i                  (vt_q),
-    .vmin_i                (vmin)
+    .vmin_i                (vmin),
+    .lag_i                 (acct_q.lag),
+    .lag_contending_i      (lag_contending),
+    .lag_vmin_i            (vmin)
 );

@@ -6,16 +6,19 @@ module qdc_part_acct_checker
 #(
     parameter int unsigned VT_W = 32
 ) (
-    input logic                       clk_i,
-    input logic                       rst_ni,
-    input qdc_cfg_t                   cfg_i,
-    input qdc_part_cfg_t              part_cfg_i            [NUM_PART],
-    input qdc_issue_t                 tc_issue_i            [NUM_LANE],
-    input logic                       ref_acct_init_done_i,
-    input logic                       acct_regs_window_end_o,
-    input qdc_part_order_t            acct_part_order_o,
-    input logic            [VT_W-1:0] vt_i                  [NUM_PART],
-    input logic            [VT_W-1:0] vmin_i
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input qdc_cfg_t                       cfg_i,
+    input qdc_part_cfg_t                  part_cfg_i            [NUM_PART],
+    input qdc_issue_t                     tc_issue_i            [NUM_LANE],
+    input logic                           ref_acct_init_done_i,
+    input logic                           acct_regs_window_end_o,
+    input qdc_part_order_t                acct_part_order_o,
+    input logic            [    VT_W-1:0] vt_i                  [NUM_PART],
+    input logic            [    VT_W-1:0] vmin_i,
+    input logic            [        15:0] lag_i,
+    input logic            [NUM_PART-1:0] lag_contending_i,
+    input logic            [    VT_W-1:0] lag_vmin_i
 );
 
   // START OF CHECKS
@@ -227,10 +230,52 @@ module qdc_part_acct_checker
         !offset[VT_W-1] && (offset <= VT_SPAN));
   end
 
+  // LAG HOLD
+  // The hold in cycle n was decided from the lag minimum of cycle n - 1 and the virtual times
+  // of cycle n - 2.
+  logic [VT_W-1:0] vt_past_q  [NUM_PART][2];
+  logic [VT_W-1:0] lag_vmin_q;
+  logic [    15:0] lag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vt_past_q  <= '{default: '{default: '0}};
+      lag_vmin_q <= '0;
+      lag_q      <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PART; p++) begin
+        vt_past_q[p][0] <= vt_i[p];
+        vt_past_q[p][1] <= vt_past_q[p][0];
+      end
+      lag_vmin_q <= lag_vmin_i;
+      lag_q      <= lag_i;
+    end
+  end
+
+  a_lag_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      |lag_contending_i |-> |(lag_contending_i & ~order.lag_held));
+
+  a_lag_none_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      !(|lag_contending_i) |-> !(|order.lag_held));
+
+  for (genvar p = 0; p < NUM_PART; p++) begin : gen_lag
+    logic [VT_W-1:0] offset;
+
+    assign offset = vt_past_q[p][1] - lag_vmin_q;
+
+    a_lag_held_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        order.lag_held[p] |-> (lag_q != '0) && !offset[VT_W-1]
+            && (64'(offset) > (64'(lag_q) << 12)));
+  end
+
   // COVERAGE
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.urgent);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.capped);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.act_limited);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.lag_held);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       running_q && acct_regs_window_end_o);
 

@@ -90,16 +90,18 @@ module qdc_part_acct_tb
   qdc_part_acct #(
       .VT_W(VT_W)
   ) u_acct (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .cfg_i                 (cfg),
-      .part_cfg_i            (part_cfg),
-      .ref_acct_init_done_i  (init_done_i),
-      .tc_issue_i            (tc_issue),
-      .rq_sched_entry_i      (rq_sched_entry),
-      .wq_sched_entry_i      (wq_sched_entry),
-      .acct_regs_window_end_o(window_end_o),
-      .acct_part_order_o     (part_order)
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg),
+      .part_cfg_i             (part_cfg),
+      .ref_acct_init_done_i   (init_done_i),
+      .tc_issue_i             (tc_issue),
+      .rq_sched_entry_i       (rq_sched_entry),
+      .wq_sched_entry_i       (wq_sched_entry),
+      .sched_acct_write_mode_i(1'b0),
+      .ref_acct_block_i       ('0),
+      .acct_regs_window_end_o (window_end_o),
+      .acct_part_order_o      (part_order)
   );
 
   // ORDER

@@ -96,16 +96,18 @@ module qdc_part_acct_tb
   qdc_part_acct #(
       .VT_W(VT_W)
   ) u_part_acct (
-      .clk_i                 (clk),
-      .rst_ni                (rst_ni),
-      .cfg_i                 (cfg),
-      .part_cfg_i            (part_cfg),
-      .tc_issue_i            (issue),
-      .rq_sched_entry_i      (rq_entry),
-      .wq_sched_entry_i      (wq_entry),
-      .ref_acct_init_done_i  (init_done),
-      .acct_regs_window_end_o(window_end),
-      .acct_part_order_o     (part_order)
+      .clk_i                  (clk),
+      .rst_ni                 (rst_ni),
+      .cfg_i                  (cfg),
+      .part_cfg_i             (part_cfg),
+      .tc_issue_i             (issue),
+      .rq_sched_entry_i       (rq_entry),
+      .wq_sched_entry_i       (wq_entry),
+      .sched_acct_write_mode_i(1'b0),
+      .ref_acct_block_i       ('0),
+      .ref_acct_init_done_i   (init_done),
+      .acct_regs_window_end_o (window_end),
+      .acct_part_order_o      (part_order)
   );
 
   assign order       = part_order.order;
