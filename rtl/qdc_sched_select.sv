@@ -15,11 +15,13 @@ module qdc_sched_select
     input  logic             [NUM_PART-1:0] part_capped_i,
     input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  logic             [NUM_PART-1:0] part_urgent_i,
+    input  logic             [NUM_PART-1:0] part_lag_held_i,
     input  logic             [NUM_BANK-1:0] bank_col_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_i,
     input  logic             [NUM_BANK-1:0] bank_ap_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_hit_live_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_col_pick_t                   sched_col_pick_i,
@@ -69,6 +71,7 @@ module qdc_sched_select
   logic [DEPTH-1:0] direction_ok;
   logic [DEPTH-1:0] capped;
   logic [DEPTH-1:0] held;
+  logic [DEPTH-1:0] lag_held;
   logic [DEPTH-1:0] urgent;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
@@ -98,11 +101,17 @@ module qdc_sched_select
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
     assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]);
     assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
+    // Fills and the scrub write-back are never held, as other requests may wait on them.
+    assign lag_held[j] = |(part_lag_held_i & part_onehot[j]) && !is_fill[j]
+        && !(WRITE_QUEUE && (j == WQ_SCRUB_IDX));
 
     assign col_cand[j] = wants && entry_i[j].hit && bank_col_ok_i[bank] && !entry_mask[j];
-    assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank];
+    assign act_cand[j] = wants && !entry_i[j].hit && bank_act_ok_i[bank] && !lag_held[j];
+    // A held PRE still goes where live hits wait, because only a capped hit streak lets a PRE
+    // pass them, and those hits need the bank closed.
     assign pre_cand[j] = wants && !entry_i[j].hit
-        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
+        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
+        && !(lag_held[j] && !bank_hit_live_i[bank]);
 
     assign hit_valid[j] = entry_valid[j] && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];

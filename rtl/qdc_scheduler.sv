@@ -20,7 +20,8 @@ module qdc_scheduler
     input  logic             [NUM_BANK-1:0] ref_sched_block_i,
     input  logic                            ref_sched_init_done_i,
     output qdc_col_pick_t                   sched_col_pick_o,
-    output qdc_row_pick_t                   sched_row_pick_o          [       2]
+    output qdc_row_pick_t                   sched_row_pick_o          [       2],
+    output logic                            sched_acct_write_mode_o
 );
 
   localparam int unsigned ROW_PICKS = 2;
@@ -113,6 +114,8 @@ module qdc_scheduler
       .write_mode_o             (write_mode)
   );
 
+  assign sched_acct_write_mode_o = write_mode;
+
   // BANK STATE
   logic [NUM_BANK-1:0] bank_rd_ok;
   logic [NUM_BANK-1:0] bank_wr_ok;
@@ -188,11 +191,13 @@ module qdc_scheduler
       .part_capped_i       (part_order_i.capped),
       .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
+      .part_lag_held_i     (part_order_i.lag_held),
       .bank_col_ok_i       (bank_rd_ok),
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
       .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
       .bank_ap_ok_i        (bank_ap_ok),
+      .bank_hit_live_i     (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
       .col_oldest_s1a_o    (rq_col_oldest_s1a),
@@ -226,11 +231,13 @@ module qdc_scheduler
       .part_capped_i       (part_order_i.capped),
       .part_act_limited_i  (part_order_i.act_limited),
       .part_urgent_i       (part_order_i.urgent),
+      .part_lag_held_i     (wq_sched_force_write_i ? '0 : part_order_i.lag_held),
       .bank_col_ok_i       (bank_wr_ok),
       .bank_act_ok_i       (bank_act_ok),
       .bank_pre_ok_i       (bank_pre_ok),
       .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
       .bank_ap_ok_i        (bank_ap_ok),
+      .bank_hit_live_i     (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i    (sched_col_pick_q),
       .tc_issue_col_i      (tc_issue_i[LANE_COL]),
       .col_oldest_s1a_o    (wq_col_oldest_s1a),
