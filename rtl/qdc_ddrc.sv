@@ -225,6 +225,7 @@ module qdc_ddrc
   logic [WQ_DEPTH-1:0] wq_sched_older_same_part [WQ_DEPTH];
   logic [QCOUNT_W-1:0] wq_sched_progress_count;
   logic                wq_sched_force_write;
+  logic                sched_acct_write_mode;
   qdc_col_pick_t    sched_col_pick;
   qdc_row_pick_t    sched_row_pick       [2];
   qdc_wdb_rd_t      phy_wq_wdb_rd;
@@ -318,7 +319,8 @@ module qdc_ddrc
     .ref_sched_block_i         (sched_bank_block),
     .ref_sched_init_done_i     (ref_sched_init_done),
     .sched_col_pick_o          (sched_col_pick),
-    .sched_row_pick_o          (sched_row_pick)
+    .sched_row_pick_o          (sched_row_pick),
+    .sched_acct_write_mode_o   (sched_acct_write_mode)
   );
 
   // TIMING CHECKER
@@ -375,6 +377,8 @@ module qdc_ddrc
     .tc_issue_i            (tc_issue),
     .rq_sched_entry_i      (rq_sched_entry),
     .wq_sched_entry_i      (wq_sched_entry),
+    .sched_acct_write_mode_i(sched_acct_write_mode),
+    .ref_acct_block_i      (sched_bank_block),
     .ref_acct_init_done_i  (ref_sched_init_done),
     .acct_regs_window_end_o(acct_regs_window_end),
     .acct_part_order_o     (part_order)
