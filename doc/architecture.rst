@@ -193,13 +193,14 @@ Partition accounting
 --------------------
 
 The accounting unit ``qdc_part_acct`` sees every issued command on ``tc_issue`` and the queues' scheduler entries, and
-drives the partition order (``qdc_part_order_t``: order, urgent, capped, act_limited) and the window-end pulse that
-applies staged configuration in the register file. The order itself is built in ``qdc_part_order``.
+drives the partition order (``qdc_part_order_t``: order, urgent, capped, act_limited, lag_held) and the
+window-end pulse that applies staged configuration in the register file. The order and the lag hold are built in
+``qdc_part_order``.
 
-- The unit keeps its own copies of WINDOW_LEN, the ACT window and both costs, loaded at each window boundary, so a
-  register write takes effect at the next boundary as the staged PART_CFG values do. ``acct_regs_window_end`` is high
-  in the last cycle of each window and in the cycle in which INIT_DONE rises, so the register file applies a pending
-  commit in time for the first window. It is the unit's one output that passes through a gate after its flops.
+- The unit keeps its own copies of WINDOW_LEN, the ACT window, both costs and LAG, loaded at each window boundary, so
+  a register write takes effect at the next boundary as the staged PART_CFG values do. ``acct_regs_window_end`` is
+  high in the last cycle of each window and in the cycle in which INIT_DONE rises, so the register file applies a
+  pending commit in time for the first window. It is the unit's one output that passes through a gate after its flops.
 - Charges come from ``tc_issue`` lanes 0 to 2. Lane 0 RD and WR cost 8 unless the tag is a scrub read, lanes 1 and 2
   cost ACT_COST per ACT and PRE_COST per PRE whose ``charged`` bit is set. A command issued in the last cycle of a
   window is charged to that window.
@@ -212,12 +213,24 @@ applies staged configuration in the register file. The order itself is built in 
   round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
   each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside
   the new value from the same registered operands, so the clamp adds one compare and a multiplexer to the add.
-- Vmin is a registered copy, two cycles old, of the smallest virtual time among partitions that are backlogged and
-  not capped. It is taken from the comparison matrix of the order below. The clamp holds idle partitions level with
-  the others (review finding DR-8) and keeps partitions that their floors serve ahead of their weights from drifting
-  past half the range. A capped partition is held level as an idle one is, so it banks no credit while it waits for
-  the next window and cannot hold Vmin back for the others. When no partition is backlogged, Vmin keeps its value.
-  Comparisons are modular, as signed 32-bit differences.
+- Vmin is a registered copy, two cycles old, of the smallest virtual time among contending partitions. It is taken
+  from the comparison matrix of the order below. A partition contends when a valid scheduler entry of it (a host read
+  or fill in read mode, a write or fill in write mode) targets a bank set that the refresh unit has not closed, and it
+  is neither capped nor ACT-limited. The direction comes from the scheduler's drain unit on ``sched_acct_write_mode``
+  and the closed sets from ``sched_bank_block``, where a set counts as closed only when all eight of its banks are
+  blocked. The clamp holds idle partitions level with the others (review finding DR-8) and keeps partitions that their
+  floors serve ahead of their weights from drifting past half the range. Capped, ACT-limited and refresh-blocked
+  partitions and those with work only in the other direction are held level as an idle one is, so none banks credit or
+  holds Vmin back for the others. When no partition contends, Vmin keeps its value. Comparisons are modular, as signed
+  32-bit differences.
+- The lag hold is computed in ``qdc_part_order`` one cycle after Vmin, from Vmin, the one-hot of the partition that
+  set it, the contending set it was taken over and the order's copy of the virtual times. Each partition needs one
+  subtract and one compare against LAG x 4096. The partition at Vmin is excluded by its one-hot rather than by the
+  compare, because its virtual time may have moved on since the minimum was taken, and the hold is registered
+  together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
+  ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
+  ``wq_sched_force_write`` is high, every write. A held PRE still goes to a bank with live hits of either queue,
+  because there ``bank_pre_ok`` means the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual
   time, then lower partition number. In the next cycle each partition's position is the count of partitions before
   it, and the order vector is registered together with the urgent bits it was built from. The scheduler therefore
@@ -239,6 +252,7 @@ urgent                                  2      4 in the order, which carries the
 charge, increment, virtual time         1 to 3 one stage each
 goes-before matrix, order               4, 5
 Vmin                                    5      smallest of the virtual times of cycle 3
+lag_held                                6      7 in S1a, a pick in S1b of cycle 7 issues in cycle 9
 ======================================= ====== =============================================================
 
 The scheduler registers the capped and ACT-limited bits before S1b, and a pick issues two cycles after S1b. A

@@ -217,3 +217,83 @@ Worked cases for the rows that need more room:
   48 clocks per ACT window against a floor share of 102, so it is urgent throughout while its reads wait for the
   next ACT window. Each batch entered at WM_HIGH ends after 8 WRs instead of WM_HIGH - WM_LOW, which triples the
   write-to-read turnarounds (about 6 idle cycles each at the reset timings) for every tenant.
+
+Review of the lag hold
+----------------------
+
+An independent review worked the draft ACCT_LAG rule through the Scheduling, Partition accounting, Refresh and row
+hammer and Partition reserves sections and the fairness target, at the reset timing and costs. The draft defined the
+contending set both by eligibility and by the scheduler's S1a candidates, held ACTs and PREs above one limit and
+left the reset value open. The rows below are its findings, with the fix taken in the rule as landed.
+
+====== ======================================================= ======== ==================================================== ==========================================
+id     failing case                                            severity fix                                                  covered by
+====== ======================================================= ======== ==================================================== ==========================================
+LR-1   Contending is read from the S1a candidates of the last  high     Contending is derived from the queues' scheduler     top:
+       cycle. The weight-1 partition's row conflicts wait on            entries in the current direction, not from S1a, so a ``test_fairness_conflict_on_weight_4``,
+       tRC or tFAW, so it drops out of the set, Vmin moves up           request that waits on bank timing still counts.      ``test_fairness_conflict_on_weight_1``
+       to the others and nobody is held in the case the rule
+       was written for.
+LR-2   The partition at Vmin has all its work in rank 0 when   medium   A request to a bank set whose eight banks are all    not covered by a directed test
+       the rank's REFab falls due at its budget. For about 101          blocked for a refresh or RFM does not contend. Its
+       cycles the others get no ACT in rank 1 either, about 8%          partition is raised to Vmin meanwhile, so the wait
+       of DRAM time every tREFI.                                        earns no credit.
+LR-3   A hammerer at weight 4 gets one ACT per tRC and stays   high     Not fixed. Leaving out requests that wait on their   not covered; the isolation tests hammer at
+       at Vmin. The 14 random readers beside it are held to             own bank's timing would also leave out the           weight 1
+       its pace and lose about 60% of their DRAM time.                  row-conflict partition of the fairness target. The
+                                                                        specification states that a partition held back by a
+                                                                        slow partition at Vmin runs at that partition's
+                                                                        pace.
+LR-4   A capped partition stays backlogged, builds a deficit   high     No change needed. A capped partition is outside the  top: ``test_reconfigure_at_ceiling``,
+       over the rest of the window and holds every other                Vmin set and is raised to Vmin every cycle, so it    ``test_ceiling_beside_normal_partition``
+       partition after the boundary.                                    builds no deficit.
+LR-5   An ACT-limited hammerer stays in the Vmin set, builds a high     An ACT-limited partition does not contend, so it is  top: ``test_act_limit``
+       deficit and holds the others at each ACT-window start.           raised to Vmin like a capped one.
+LR-6   A partition that rereads lines of one open row is never medium   Not fixed. A column hold would need exemptions of    not covered
+       held and takes 12.5% of DRAM time against a 10% share.           its own for the hits that other partitions' PREs
+                                                                        wait on. The fairness guarantee in the specification
+                                                                        now requires row misses in every saturating
+                                                                        partition.
+LR-7   An idle reader rejoins level with a capped partition's  medium   Vmin is taken over contending partitions only, and   unit: ``test_idle_partition_rejoins``;
+       deficit, far below the contending partitions, and holds          every virtual time below it is raised. Idle, capped, top: both fairness tests
+       all of them until it has used the credit.                        ACT-limited, refresh-blocked and other-direction
+                                                                        partitions rejoin at that minimum.
+LR-8   The hold compares a current virtual time with a         medium   The partition that set Vmin is excluded by its       accounting checker ``a_lag_progress``,
+       registered Vmin, so a lone partition is held after its           registered one-hot, and the hold is registered with  ``a_lag_held_ahead`` and
+       own ACT, and a partition stays held for a cycle after            the contending set it was built from. LAG has no     ``a_lag_none_when_idle`` in every
+       the one at Vmin leaves.                                          lower limit, because a lone partition is never held. top-level test
+LR-9   A held partition keeps activating rows through the      medium   Not fixed. The scheduler cannot tell which fills a   not covered
+       fills of its partial writes, which are exempt.                   read of another partition waits on, and holding
+                                                                        every fill would stall such reads behind the hold.
+                                                                        Fills are still charged, so the lead holds back the
+                                                                        partition's other requests.
+LR-10  Every write is exempt while write mode is forced, so a  medium   Held writes count for WM_HIGH, WM_LOW and "no write  top: ``test_forced_write_mode``,
+       held partition that reads its own partial writes keeps           can be picked" as before, and the specification says ``test_random_mix``
+       its other writes going. The rule did not say whether             so. The forced-mode exemption stays, because the
+       held writes count for the batch rules.                           write queue reports only that some entry forces
+                                                                        write mode.
+LR-11  A capped or ACT-limited partition's unsent partial      high     Not fixed here. The wait comes from the ceiling and  not covered
+       write stalls another partition's read of the line until          ACT-limit rules, and the hold exempts fills.
+       the window or ACT window ends.
+LR-12  An urgent partition is never held, so its lead grows    medium   No change needed. Every virtual time is clamped into accounting checker ``a_vt_within_span``;
+       until the modular compare inverts and it appears behind          [Vmin, Vmin + 2^28] each cycle (SR-6), and LAG x     unit: ``test_virtual_time_wrap``
+       everyone.                                                        4096 stays below 2^28.
+LR-13  A weight-1 reader at 10% of peak without a floor runs   medium   The specification states that a partition whose      top: ``test_isolation_same_bank_refresh``,
+       ahead of its share and is held, so its latency has no            demand exceeds its weighted share is held to it      ``test_isolation_all_bank_refresh``
+       bound.                                                           unless its floor covers the demand. The isolation
+                                                                        tests give the reader weight 4 and a 15% floor.
+LR-14  The draft left open whether a held partition's RD goes  low      The specification names the open row the request     not covered by a directed test
+       to a row another partition opened, what an older-line            targets, defines the forced write mode by the
+       read is, and whether held requests count for the scrub           Scheduling rule and states that held requests do not
+       read's row pick.                                                 count as row work for the scrub read.
+LR-15  The reset value was left to be measured, so no test     low      LAG resets to 512. At 32, 96, 256 and 512 the        unit: ``test_regs_unit`` (reset values,
+       could check it.                                                  random-read throughput test gives 62.1%, 74.9%,      ``slave_errors``)
+                                                                        79.9% and 82.5% of peak, and the weight-1 shares of
+                                                                        the fairness tests come closest at 512. No range
+                                                                        check, for the reason in LR-8.
+====== ======================================================= ======== ==================================================== ==========================================
+
+We also checked the cases the review found safe. A partition at the lowest virtual time with only writes queued in
+read mode does not contend and is raised to Vmin, and a read that waits on a fill or an older write of its line
+drops out of the contending set while the commands it needs are exempt. Lowering LAG at a boundary only holds the
+partitions between the two limits until Vmin catches up.

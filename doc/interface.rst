@@ -295,6 +295,7 @@ offset     name              access fields
 0x054      SCHED_PAGE        RW     [5:0] HIT_CAP, [15:8] IDLE_TIMEOUT (cycles)
 0x060      REF_CFG           RW     [2:0] POSTPONE_MAX, [6:4] PULLIN_MAX
 0x064      RH_CFG            RW*    [13:0] RH_THRESHOLD
+0x06C      ACCT_LAG          RW     [15:0] LAG (4,096 virtual-time units), 0 turns the hold off
 0x070      ACCT_WINDOW       RW     [19:0] WINDOW_LEN (cycles)
 0x074      ACCT_ACT_WINDOW   RW     [19:0] ACT window (cycles)
 0x078      ACCT_COST         RW     [7:0] ACT_COST, [15:8] PRE_COST
@@ -328,7 +329,7 @@ tWR 78, tRTP 20, tCCD_S 8, tCCD_L 13, tRRD_S 8, tRRD_L 13, tFAW 32, tWTR_S 7, tW
 tREFI 10140) with tRTW 14, tRTRS 2, tPPD 2 and PHY_RD_LAT 2. ROW_BITS resets to 16 and TWO_RANKS to 1, with every
 hash mask zero. WM_HIGH resets to 40, WM_LOW to 16, MIN_WR_BATCH to 8, HIT_CAP to 16 and IDLE_TIMEOUT to 32.
 POSTPONE_MAX resets to 4, PULLIN_MAX to 0 and RH_THRESHOLD to 4096. WINDOW_LEN resets to 20,000 cycles, the ACT
-window to 128 cycles, and ACT_COST and PRE_COST to 8. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve
+window to 128 cycles, ACT_COST and PRE_COST to 8, and LAG to 512. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve
 0 and ACT limit 255.
 
 WO registers read as zero. Every register above 0x0FC resets to zero. Writes to RO registers and to counter
@@ -438,8 +439,8 @@ DRAM time over a stretch of cycles is the sum of its charges.
 
 Accounting runs in windows of ACCT_WINDOW.WINDOW_LEN cycles. The first window starts in the cycle after
 STATUS.INIT_DONE rises, and windows follow back to back. A partition's usage is its DRAM time since the start of the
-current window. Staged PART_CFG values, WINDOW_LEN, the ACT window and both costs take effect together at a window
-boundary, so a window always runs under one configuration. WINDOW_LEN must lie in 256 to 1,048,575 and the ACT
+current window. Staged PART_CFG values, WINDOW_LEN, the ACT window, both costs and LAG take effect together at a
+window boundary, so a window always runs under one configuration. WINDOW_LEN must lie in 256 to 1,048,575 and the ACT
 window in 16 to 1,048,575, and a write outside these ranges gives PSLVERR with no effect.
 
 A partition is backlogged while at least one of its requests waits for a DRAM command. The partitions are served in
@@ -451,8 +452,35 @@ this order:
 
 Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time
 per partition that advances by each charge times round(4096 / WEIGHT), and serve the smallest virtual time first,
-with ties going to the lower partition number. A partition that was idle rejoins level with the backlogged
-partitions, so it neither banks credit while idle nor is starved after a long idle spell, however long the spell.
+with ties going to the lower partition number.
+
+A partition is contending while it is neither capped nor activation-limited and has a request that waits for a DRAM
+command in the current direction of Scheduling: a read in read mode, a write in write mode, or a fill read in either.
+Requests that wait on an older request of their line have no DRAM command to wait for and do not count, and neither
+do requests to a bank set that is closed for a refresh or an RFM. Vmin is the smallest virtual time among contending
+partitions, and it keeps its value while no partition is contending. A virtual time below Vmin is raised to Vmin. A
+partition that was idle, capped, activation-limited or left with work in the other direction therefore rejoins level
+with the contending partitions, so it neither banks credit nor is starved afterwards, however long the spell.
+
+The order decides only between commands that are ready in the same cycle, so a partition whose requests wait on bank
+timing would leave its cycles to the others, and shares would follow queue occupancy rather than weight. A
+partition that runs ahead is therefore held. Partition p is held when LAG is not zero, some partition is
+contending, p is neither urgent nor the contending partition at Vmin, and VT(p) - Vmin > LAG x 4096. One LAG unit
+is thus one DRAM clock charged at weight 1. A held partition gets no ACT and no PRE for its host reads and writes,
+except a PRE to a bank that the HIT_CAP rule has closed to column commands while hits to its row are queued. Its
+column commands, including those to a row that another partition opened, and the commands already picked still
+issue. These never wait on the hold:
+
+- fill reads,
+- every write while write mode is forced because a read waits on a write entry whose older entry of the same line
+  has not yet sent its WR,
+- the scrub read and the scrub write-back,
+- commands on the maintenance lane and idle-timeout precharges.
+
+The partition at Vmin is never held, and a request that counts as contending waits on no command that the hold
+stops, so whenever a partition is contending at least one contending partition can make progress. Held requests
+still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not count as
+row work for the scrub read, which may take a row lane while every row candidate is held.
 
 A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
 capped partition gets no column or row command, and its ready bits rely on its reserve alone. Commands already picked
@@ -468,7 +496,10 @@ These rules give the following guarantees while a partition keeps requests queue
 least its floor share, FLOOR_PCT x 8 x WINDOW_LEN / 100 clocks, less the charges of 6 cycles, provided the floors of all
 partitions add up to no more than 60 and its requests are not all row misses. Among saturating partitions that are
 neither urgent nor capped, DRAM time over any 20,000 cycles divides in proportion to the weights within 5% of each
-share.
+share at the reset LAG, provided every one of them has row misses queued. A partition whose requests are all row hits
+is never held and can take more than its share. A partition held back by a slow partition at Vmin runs at that
+partition's pace in virtual time, and a partition whose demand exceeds its weighted share is held to that share
+unless its floor covers the demand.
 
 Refresh and row hammer
 ----------------------
