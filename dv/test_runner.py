@@ -141,11 +141,11 @@ TESTS = {
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
     "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.36, 0.29, 0.20, 0.15",
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give the weight-1 partition 0.091 and 0.095 of 0.10",
     "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.37, 0.32, 0.21, 0.10",
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.095 of 0.10",
     "test_isolation_same_bank_refresh":
-        "in same-bank refresh mode the 10% reader's p99 read latency under load is 98 cycles against a bound of 83",
+        "in same-bank refresh mode the 10% reader's p99 read latency under load is 113 cycles against a bound of 83",
     "test_hit_streak_cap_urgent":
         "8 hits go to the reopened row per opening with HIT_CAP 6 while an older read of another row of the bank waits",
     "test_auto_precharge":
