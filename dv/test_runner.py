@@ -150,9 +150,9 @@ TESTS = {
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
     "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 with row conflicts on the weight-4 partition give shares near 0.36, 0.29, 0.20, 0.15",
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give the weight-1 partition 0.091 and 0.095 of 0.10",
     "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 with row conflicts on the weight-1 partition give shares near 0.37, 0.32, 0.21, 0.10",
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.095 of 0.10",
     "test_min_write_batch":
         "batches that start while no read waits run past MIN_WR_BATCH until a read arrives, and the test counts them",
     "test_floor":

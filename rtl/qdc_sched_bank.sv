@@ -76,12 +76,10 @@ module qdc_sched_bank
 
   // AUTO-PRECHARGE OF THE PICK IN S2
   // The hit summaries were taken in the cycle of this pick, with the two picks before it masked,
-  // so a request still behind it shows as a second hit. The scrub read brings its own bit.
+  // so a request still behind it shows as a second hit.
   logic [NUM_BANK-1:0] bank_ap_ok;
-  logic                pick_scrub;
 
-  assign pick_scrub = !sched_col_pick_i.write && (sched_col_pick_i.tag.kind == RTAG_SCRUB);
-  assign sched_col_ap_o = pick_scrub ? sched_col_pick_i.ap : bank_ap_ok[sched_col_pick_i.bank];
+  assign sched_col_ap_o = bank_ap_ok[sched_col_pick_i.bank];
 
   // PICK MASKS
   // Picks in S2 are masked through the pick flops and picks of the cycle before through the

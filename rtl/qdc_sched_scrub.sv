@@ -12,7 +12,6 @@ module qdc_sched_scrub
     input  logic             [NUM_BANK-1:0] bank_wr_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
-    input  logic             [NUM_BANK-1:0] bank_ap_ok_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_col_pick_t                   sched_col_pick_i,
@@ -87,7 +86,7 @@ module qdc_sched_scrub
     col_pick = '{
         valid: wants && select_entry.hit && col_ok && !picked,
         write: select_write,
-        ap: bank_ap_ok_i[select_entry.bank],
+        ap: 1'b0,  // set in S2 from the row-hit summaries
         idx: select_idx,
         bank: select_entry.bank,
         row: select_entry.row,
