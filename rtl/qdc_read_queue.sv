@@ -1,27 +1,35 @@
 // Read queue with host and internal fill entries, exported to the scheduler.
 module qdc_read_queue
   import qdc_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  qdc_rd_install_t                 fe_rq_install_i,
-    input  qdc_wq_lookup_t                  wq_rq_lookup_i,
-    input  qdc_fill_req_t                   wq_rq_fill_req_i,
-    output logic                            rq_wq_fill_ready_o,
-    input  logic                            scrub_rq_valid_i,
-    input  qdc_dram_addr_t                  scrub_rq_addr_i,
-    output logic                            rq_scrub_accept_o,
-    input  qdc_issue_t                      tc_issue_i                [NUM_LANE],
-    input  qdc_bank_state_t                 tc_bank_state_i           [NUM_BANK],
-    input  logic                            phy_fatal_i,
-    output qdc_sched_entry_t                rq_sched_entry_o          [RQ_DEPTH],
-    output logic             [RQ_DEPTH-1:0] rq_sched_older_same_part_o[RQ_DEPTH],
-    output logic             [RQ_DEPTH-1:0] rq_wq_pending_o,
-    output qdc_dram_addr_t                  rq_wq_addr_o              [RQ_DEPTH],
-    output qdc_rd_cpl_t                     rq_rb_cpl_o,
-    output qdc_fill_abort_t                 rq_wq_fill_abort_o
+#(
+    parameter int unsigned DEPTH = qdc_pkg::RQ_DEPTH
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  qdc_rd_install_t              fe_rq_install_i,
+    input  qdc_wq_lookup_t               wq_rq_lookup_i,
+    input  qdc_fill_req_t                wq_rq_fill_req_i,
+    output logic                         rq_wq_fill_ready_o,
+    input  logic                         scrub_rq_valid_i,
+    input  qdc_dram_addr_t               scrub_rq_addr_i,
+    output logic                         rq_scrub_accept_o,
+    input  qdc_issue_t                   tc_issue_i                [NUM_LANE],
+    input  qdc_bank_state_t              tc_bank_state_i           [NUM_BANK],
+    input  logic                         phy_fatal_i,
+    output qdc_sched_entry_t             rq_sched_entry_o          [   DEPTH],
+    output logic             [DEPTH-1:0] rq_sched_older_same_part_o[   DEPTH],
+    output logic             [DEPTH-1:0] rq_wq_pending_o,
+    output qdc_dram_addr_t               rq_wq_addr_o              [   DEPTH],
+    output qdc_rd_cpl_t                  rq_rb_cpl_o,
+    output qdc_fill_abort_t              rq_wq_fill_abort_o
 );
 
+  // These hide the package sizes on purpose, so that a formal run can shrink the queue. The
+  // internal indexes stay four and always sit at the top.
+  /* verilator lint_off VARHIDDEN */
+  localparam int unsigned RQ_DEPTH = DEPTH;
+  localparam int unsigned RQ_HOST = DEPTH - RQ_INTERNAL;
+  /* verilator lint_on VARHIDDEN */
   localparam logic [RQ_DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {RQ_HOST{1'b1}}};
   localparam int unsigned SCRUB_IDX = RQ_DEPTH - 1;  // shared by the scrub read and fills
 
