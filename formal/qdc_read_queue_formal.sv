@@ -1,0 +1,191 @@
+module qdc_read_queue_formal
+  import qdc_pkg::*;
+#(
+    parameter int unsigned DEPTH = RQ_DEPTH
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input qdc_rd_install_t                fe_rq_install_i,
+    input qdc_wq_lookup_t                 wq_rq_lookup_i,
+    input qdc_fill_req_t                  wq_rq_fill_req_i,
+    input logic                           scrub_rq_valid_i,
+    input qdc_dram_addr_t                 scrub_rq_addr_i,
+    input qdc_issue_t      [NUM_LANE-1:0] tc_issue_i,
+    input qdc_bank_state_t [NUM_BANK-1:0] tc_bank_state_i,
+    input logic                           phy_fatal_i
+);
+
+  localparam int unsigned HOST = DEPTH - RQ_INTERNAL;
+  localparam int unsigned SCRUB_IDX = DEPTH - 1;
+  localparam logic [DEPTH-1:0] HOST_MASK = {{RQ_INTERNAL{1'b0}}, {HOST{1'b1}}};
+
+  qdc_issue_t                   tc_issue         [NUM_LANE];
+  qdc_bank_state_t              tc_bank_state    [NUM_BANK];
+  logic                         rq_wq_fill_ready;
+  logic                         rq_scrub_accept;
+  qdc_sched_entry_t             rq_sched_entry   [   DEPTH];
+  logic             [DEPTH-1:0] rq_sched_older   [   DEPTH];
+  logic             [DEPTH-1:0] rq_wq_pending;
+  qdc_dram_addr_t               rq_wq_addr       [   DEPTH];
+  qdc_rd_cpl_t                  rq_rb_cpl;
+  qdc_fill_abort_t              rq_wq_fill_abort;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANE; lane++) begin
+      tc_issue[lane] = tc_issue_i[lane];
+    end
+    for (int bank = 0; bank < NUM_BANK; bank++) begin
+      tc_bank_state[bank] = tc_bank_state_i[bank];
+    end
+  end
+
+  qdc_read_queue #(
+      .DEPTH(DEPTH)
+  ) u_dut (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .fe_rq_install_i           (fe_rq_install_i),
+      .wq_rq_lookup_i            (wq_rq_lookup_i),
+      .wq_rq_fill_req_i          (wq_rq_fill_req_i),
+      .rq_wq_fill_ready_o        (rq_wq_fill_ready),
+      .scrub_rq_valid_i          (scrub_rq_valid_i),
+      .scrub_rq_addr_i           (scrub_rq_addr_i),
+      .rq_scrub_accept_o         (rq_scrub_accept),
+      .tc_issue_i                (tc_issue),
+      .tc_bank_state_i           (tc_bank_state),
+      .phy_fatal_i               (phy_fatal_i),
+      .rq_sched_entry_o          (rq_sched_entry),
+      .rq_sched_older_same_part_o(rq_sched_older),
+      .rq_wq_pending_o           (rq_wq_pending),
+      .rq_wq_addr_o              (rq_wq_addr),
+      .rq_rb_cpl_o               (rq_rb_cpl),
+      .rq_wq_fill_abort_o        (rq_wq_fill_abort)
+  );
+
+  // RESET
+  logic reset_seen_q = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= 1'b1;
+  end
+
+  assign checking = reset_seen_q && rst_ni;
+
+  always_comb begin
+    if (!reset_seen_q) assume (!rst_ni);
+  end
+
+  // EVENTS
+  logic             rd_issue;
+  logic [DEPTH-1:0] allocate_host;
+  logic [DEPTH-1:0] allocate_fill;
+  logic [DEPTH-1:0] allocate_scrub;
+  logic [DEPTH-1:0] release_rd;
+  logic [DEPTH-1:0] release_forward;
+  logic [DEPTH-1:0] release_complete;
+  logic [DEPTH-1:0] release_abort;
+  logic [DEPTH-1:0] release_scrub;
+
+  assign rd_issue = tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD;
+
+  always_comb begin
+    allocate_host   = '0;
+    release_rd      = '0;
+    release_forward = '0;
+    if (fe_rq_install_i.valid) begin
+      allocate_host[fe_rq_install_i.idx] = 1'b1;
+    end
+    if (rd_issue) begin
+      release_rd[tc_issue_i[LANE_COL].idx] = 1'b1;
+    end
+    if (wq_rq_lookup_i.valid && wq_rq_lookup_i.forwarded) begin
+      release_forward[wq_rq_lookup_i.idx] = 1'b1;
+    end
+    allocate_fill    = u_dut.fill_onehot;
+    allocate_scrub   = u_dut.scrub_onehot;
+    release_complete = u_dut.complete_onehot;
+    release_abort    = u_dut.abort_onehot;
+    release_scrub    = u_dut.scrub_drop_onehot;
+  end
+
+  // SHADOW OWNERS
+  logic [DEPTH-1:0] owned_q;
+  logic [DEPTH-1:0] looked_up_q;  // host installs of the last cycle
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q     <= '0;
+      looked_up_q <= '0;
+    end else begin
+      owned_q <= (owned_q & ~(release_rd | release_forward | release_complete | release_abort
+                              | release_scrub))
+          | allocate_host | allocate_fill | allocate_scrub;
+      looked_up_q <= allocate_host;
+    end
+  end
+
+  // PORT RULES
+  always_comb begin
+    if (checking) begin
+      // The front end reuses a read index only after the return buffer released it, which
+      // happens after the read has left this queue.
+      if (fe_rq_install_i.valid) begin
+        assume (32'(fe_rq_install_i.idx) < HOST && !owned_q[fe_rq_install_i.idx]);
+      end
+
+      // The write queue answers every lookup in the cycle after the install.
+      assume (wq_rq_lookup_i.valid == (looked_up_q != '0));
+      if (wq_rq_lookup_i.valid) begin
+        assume (looked_up_q[wq_rq_lookup_i.idx]);
+      end
+
+      // The scheduler issues an RD only for an entry it is offered.
+      if (rd_issue) begin
+        assume (32'(tc_issue_i[LANE_COL].idx) < DEPTH
+                && rq_sched_entry[tc_issue_i[LANE_COL].idx].valid);
+      end
+    end
+  end
+
+  // INVARIANTS
+  // Induction steps start from any state, so the ownership proofs carry the entry flags.
+  logic state_ok;
+
+  always_comb begin
+    state_ok = u_dut.valid_q == owned_q
+        && u_dut.valid_q == (u_dut.candidate_q | u_dut.lookup_wait_q)
+        && (u_dut.candidate_q & u_dut.lookup_wait_q) == '0
+        && u_dut.lookup_wait_q == looked_up_q
+        && (u_dut.pending_q & ~(u_dut.valid_q & HOST_MASK)) == '0
+        && (!u_dut.fill_ready_q || !(&u_dut.valid_q[DEPTH-1:HOST]))
+        && (!u_dut.scrub_ready_q || !u_dut.valid_q[SCRUB_IDX]);
+  end
+
+  // PROPERTIES
+  logic [DEPTH-1:0] allocate_any;
+  logic [DEPTH-1:0] allocate_twice;
+  logic [DEPTH-1:0] release_any;
+  logic [DEPTH-1:0] release_twice;
+
+  always_comb begin
+    allocate_any = allocate_host | allocate_fill | allocate_scrub;
+    allocate_twice = (allocate_host & allocate_fill) | (allocate_host & allocate_scrub)
+        | (allocate_fill & allocate_scrub);
+    release_any = release_rd | release_forward | release_complete | release_abort | release_scrub;
+    release_twice = (release_rd & (release_forward | release_complete | release_abort
+                                   | release_scrub))
+        | (release_forward & (release_complete | release_abort | release_scrub))
+        | (release_complete & (release_abort | release_scrub))
+        | (release_abort & release_scrub);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (checking) begin
+      rq_owner_invariant : assert (state_ok);
+      rq_alloc_free_entry : assert ((allocate_any & owned_q) == '0 && allocate_twice == '0);
+      rq_release_once : assert ((release_any & ~owned_q) == '0 && release_twice == '0);
+    end
+  end
+
+endmodule
