@@ -18,7 +18,10 @@ bind qdc_read_queue qdc_read_queue_checker u_qdc_read_queue_checker (
     .candidate_q       (candidate_q),
     .pending_q         (pending_q),
     .fill_accept       (fill_accept),
-    .fill_idx          (fill_idx)
+    .fill_idx          (fill_idx),
+    .complete_onehot   (complete_onehot),
+    .abort_onehot      (abort_onehot),
+    .scrub_drop_onehot (scrub_drop_onehot)
 );
 
 bind qdc_write_queue qdc_write_queue_checker u_qdc_write_queue_checker (

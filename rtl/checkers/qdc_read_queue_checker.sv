@@ -24,7 +24,10 @@ module qdc_read_queue_checker
     input logic             [RQ_DEPTH-1:0] candidate_q,
     input logic             [RQ_DEPTH-1:0] pending_q,
     input logic                            fill_accept,
-    input logic             [RQ_IDX_W-1:0] fill_idx
+    input logic             [RQ_IDX_W-1:0] fill_idx,
+    input logic             [RQ_DEPTH-1:0] complete_onehot,
+    input logic             [RQ_DEPTH-1:0] abort_onehot,
+    input logic             [RQ_DEPTH-1:0] scrub_drop_onehot
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -166,6 +169,69 @@ module qdc_read_queue_checker
     (wq_rq_fill_req_i.valid && !rq_wq_fill_ready_o) |=> $stable(
       wq_rq_fill_req_i
   ) || !wq_rq_fill_req_i.valid);
+
+  // ENTRY OWNERSHIP
+  // Owners are kept from the allocation and release events alone, apart from the valid flags.
+  logic [RQ_DEPTH-1:0] owned_q;
+  logic [RQ_DEPTH-1:0] allocate_host;
+  logic [RQ_DEPTH-1:0] allocate_fill;
+  logic [RQ_DEPTH-1:0] allocate_scrub;
+  logic [RQ_DEPTH-1:0] release_rd;
+  logic [RQ_DEPTH-1:0] release_forward;
+  logic [RQ_DEPTH-1:0] allocate_any;
+  logic [RQ_DEPTH-1:0] allocate_twice;
+  logic [RQ_DEPTH-1:0] release_any;
+  logic [RQ_DEPTH-1:0] release_twice;
+
+  always_comb begin
+    allocate_host   = '0;
+    allocate_fill   = '0;
+    allocate_scrub  = '0;
+    release_rd      = '0;
+    release_forward = '0;
+    if (fe_rq_install_i.valid) begin
+      allocate_host[fe_rq_install_i.idx] = 1'b1;
+    end
+    if (fill_accept) begin
+      allocate_fill[fill_idx] = 1'b1;
+    end
+    allocate_scrub[SCRUB_IDX] = rq_scrub_accept_o;
+    if (rd_issue) begin
+      release_rd[rd_issue_idx] = 1'b1;
+    end
+    if (wq_rq_lookup_i.valid && wq_rq_lookup_i.forwarded) begin
+      release_forward[wq_rq_lookup_i.idx] = 1'b1;
+    end
+
+    allocate_any = allocate_host | allocate_fill | allocate_scrub;
+    allocate_twice = (allocate_host & allocate_fill) | (allocate_host & allocate_scrub)
+        | (allocate_fill & allocate_scrub);
+    release_any = release_rd | release_forward | complete_onehot | abort_onehot | scrub_drop_onehot;
+    release_twice = (release_rd & (release_forward | complete_onehot | abort_onehot
+                                   | scrub_drop_onehot))
+        | (release_forward & (complete_onehot | abort_onehot | scrub_drop_onehot))
+        | (complete_onehot & (abort_onehot | scrub_drop_onehot))
+        | (abort_onehot & scrub_drop_onehot);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+    end else begin
+      owned_q <= (owned_q & ~release_any) | allocate_any;
+    end
+  end
+
+  a_owner_matches_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) owned_q == valid_q);
+
+  a_alloc_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (allocate_any & owned_q) == '0 && allocate_twice == '0);
+
+  a_release_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (release_any & ~owned_q) == '0 && release_twice == '0);
 
   /* verilator lint_on SYNCASYNCNET */
 
