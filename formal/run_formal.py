@@ -24,6 +24,7 @@ SIZES = {
     "qdc_fe_write": "full size",
     "qdc_sched_drain": "full size",
     "qdc_read_queue": "full size",
+    "qdc_write_queue": "full size",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print

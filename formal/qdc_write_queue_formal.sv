@@ -1,0 +1,179 @@
+module qdc_write_queue_formal
+  import qdc_pkg::*;
+(
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic            [NUM_PART-1:0] part_capped_i,
+    input logic            [NUM_PART-1:0] part_act_limited_i,
+    input qdc_wr_install_t                fe_wq_install_i,
+    input logic                           scrub_wq_valid_i,
+    input qdc_dram_addr_t                 scrub_wq_addr_i,
+    input qdc_rd_install_t                fe_rq_install_i,
+    input logic            [RQ_DEPTH-1:0] rq_wq_pending_i,
+    input qdc_dram_addr_t  [RQ_DEPTH-1:0] rq_wq_addr_i,
+    input logic                           rq_wq_fill_ready_i,
+    input qdc_fill_abort_t                rq_wq_fill_abort_i,
+    input qdc_dec_out_t                   dec_out_i,
+    input qdc_col_pick_t                  sched_col_pick_i,
+    input qdc_issue_t      [NUM_LANE-1:0] tc_issue_i,
+    input qdc_bank_state_t [NUM_BANK-1:0] tc_bank_state_i,
+    input qdc_wdb_rd_t                    phy_wq_wdb_rd_i,
+    input logic                           rb_wq_fwd_ready_i,
+    input logic                           phy_fatal_i
+);
+
+  localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
+  localparam int unsigned COUNT_W = $clog2(WQ_DEPTH + 1);
+
+  qdc_dram_addr_t                  rq_wq_addr              [RQ_DEPTH];
+  qdc_issue_t                      tc_issue                [NUM_LANE];
+  qdc_bank_state_t                 tc_bank_state           [NUM_BANK];
+  logic                            wq_fe_install_ready;
+  logic                            wq_scrub_accept;
+  qdc_wq_lookup_t                  wq_rq_lookup;
+  qdc_fill_req_t                   wq_rq_fill_req;
+  qdc_wr_data_t                    wq_enc_data;
+  qdc_fwd_t                        wq_rb_fwd;
+  qdc_sched_entry_t                wq_sched_entry          [WQ_DEPTH];
+  logic             [WQ_DEPTH-1:0] wq_sched_older          [WQ_DEPTH];
+  logic             [QCOUNT_W-1:0] wq_sched_progress_count;
+  logic                            wq_sched_force_write;
+  qdc_wq_release_t                 wq_fe_release;
+  logic                            wq_regs_poisoned_fill;
+
+  always_comb begin
+    for (int read = 0; read < RQ_DEPTH; read++) begin
+      rq_wq_addr[read] = rq_wq_addr_i[read];
+    end
+    for (int lane = 0; lane < NUM_LANE; lane++) begin
+      tc_issue[lane] = tc_issue_i[lane];
+    end
+    for (int bank = 0; bank < NUM_BANK; bank++) begin
+      tc_bank_state[bank] = tc_bank_state_i[bank];
+    end
+  end
+
+  qdc_write_queue u_dut (
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .part_capped_i             (part_capped_i),
+      .part_act_limited_i        (part_act_limited_i),
+      .fe_wq_install_i           (fe_wq_install_i),
+      .wq_fe_install_ready_o     (wq_fe_install_ready),
+      .scrub_wq_valid_i          (scrub_wq_valid_i),
+      .scrub_wq_addr_i           (scrub_wq_addr_i),
+      .wq_scrub_accept_o         (wq_scrub_accept),
+      .fe_rq_install_i           (fe_rq_install_i),
+      .wq_rq_lookup_o            (wq_rq_lookup),
+      .rq_wq_pending_i           (rq_wq_pending_i),
+      .rq_wq_addr_i              (rq_wq_addr),
+      .wq_rq_fill_req_o          (wq_rq_fill_req),
+      .rq_wq_fill_ready_i        (rq_wq_fill_ready_i),
+      .rq_wq_fill_abort_i        (rq_wq_fill_abort_i),
+      .dec_out_i                 (dec_out_i),
+      .sched_col_pick_i          (sched_col_pick_i),
+      .tc_issue_i                (tc_issue),
+      .tc_bank_state_i           (tc_bank_state),
+      .phy_wq_wdb_rd_i           (phy_wq_wdb_rd_i),
+      .wq_enc_data_o             (wq_enc_data),
+      .wq_rb_fwd_o               (wq_rb_fwd),
+      .rb_wq_fwd_ready_i         (rb_wq_fwd_ready_i),
+      .phy_fatal_i               (phy_fatal_i),
+      .wq_sched_entry_o          (wq_sched_entry),
+      .wq_sched_older_same_part_o(wq_sched_older),
+      .wq_sched_progress_count_o (wq_sched_progress_count),
+      .wq_sched_force_write_o    (wq_sched_force_write),
+      .wq_fe_release_o           (wq_fe_release),
+      .wq_regs_poisoned_fill_o   (wq_regs_poisoned_fill)
+  );
+
+  // RESET
+  logic reset_seen_q = 1'b0;
+  logic checking;
+
+  always_ff @(posedge clk_i) begin
+    reset_seen_q <= 1'b1;
+  end
+
+  assign checking = reset_seen_q && rst_ni;
+
+  always_comb begin
+    if (!reset_seen_q) assume (!rst_ni);
+  end
+
+  // SHADOW OWNERS AND CREDITS
+  logic [WQ_DEPTH-1:0] owned_q;
+  logic [ COUNT_W-1:0] credits_out_q;  // host installs not yet given back
+  logic                host_install;
+  logic                settled_q;  // a cycle out of reset, the offered index is loaded
+
+  assign host_install = fe_wq_install_i.valid && wq_fe_install_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q       <= '0;
+      credits_out_q <= '0;
+      settled_q     <= 1'b0;
+    end else begin
+      settled_q <= 1'b1;
+      owned_q <= (owned_q & ~u_dut.free_onehot) | u_dut.alloc_onehot;
+      credits_out_q <= credits_out_q + COUNT_W'(host_install)
+          - COUNT_W'(wq_fe_release.free_valid) - COUNT_W'(wq_fe_release.merge_valid);
+    end
+  end
+
+  // FRONT END RULE
+  // The front end sends a write only on a credit of its pool, which holds one per host entry.
+  // Its install comes from a flop behind the AW handshake, so none arrives in the first cycle
+  // after reset.
+  always_comb begin
+    if (checking && fe_wq_install_i.valid) begin
+      assume (settled_q && credits_out_q < COUNT_W'(WQ_HOST));
+    end
+  end
+
+  // INVARIANTS
+  // Induction steps start from any state, so the proofs carry the offered index and the count.
+  logic [COUNT_W-1:0] host_entries;
+  logic               offer_ok;
+
+  always_comb begin
+    host_entries = '0;
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      host_entries += COUNT_W'(u_dut.valid_q[entry] && HOST_MASK[entry]);
+    end
+    offer_ok = (u_dut.alloc_onehot_q & (u_dut.alloc_onehot_q - WQ_DEPTH'(1))) == '0
+        && (u_dut.alloc_onehot_q & ~(~u_dut.valid_q & HOST_MASK)) == '0
+        && u_dut.alloc_valid_q == (u_dut.alloc_onehot_q != '0)
+        && (u_dut.alloc_onehot_q == '0
+            || u_dut.alloc_onehot_q == WQ_DEPTH'(1) << u_dut.alloc_idx_q)
+        && (u_dut.alloc_valid_q || !settled_q
+            || host_entries + COUNT_W'(u_dut.release_q.free_valid) == COUNT_W'(WQ_HOST));
+  end
+
+  // PROPERTIES
+  logic alloc_ok;
+  logic free_ok;
+  logic credit_ok;
+  logic state_ok;
+
+  always_comb begin
+    alloc_ok = (u_dut.alloc_onehot & owned_q) == '0
+        && (u_dut.alloc_onehot & (u_dut.alloc_onehot - WQ_DEPTH'(1))) == '0
+        && u_dut.install_alloc == (u_dut.alloc_onehot != '0);
+    free_ok = (u_dut.free_onehot & ~owned_q) == '0
+        && (u_dut.free_onehot & (u_dut.free_onehot - WQ_DEPTH'(1))) == '0;
+    credit_ok = credits_out_q == host_entries + COUNT_W'(u_dut.release_q.free_valid)
+        + COUNT_W'(u_dut.release_q.merge_valid);
+    state_ok = u_dut.valid_q == owned_q && offer_ok && credit_ok;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (checking) begin
+      wq_owner_invariant : assert (state_ok);
+      wq_alloc_free_entry : assert (alloc_ok);
+      wq_release_once : assert (free_ok && credit_ok);
+    end
+  end
+
+endmodule
