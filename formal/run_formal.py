@@ -72,6 +72,20 @@ def tasks_of(sby):
     return result
 
 
+def end_solvers(workdir):
+    """Kill what still runs in the task folder. sby starts each engine in a process group of
+    its own, so ending the group of sby leaves the solvers running."""
+    for entry in Path("/proc").iterdir():
+        if not entry.name.isdigit():
+            continue
+        try:
+            cwd = Path(os.readlink(entry / "cwd"))
+            if cwd == workdir or workdir in cwd.parents:
+                os.killpg(os.getpgid(int(entry.name)), signal.SIGKILL)
+        except (OSError, ProcessLookupError):
+            continue
+
+
 def run_one(sby, task, mode, depth, timeout):
     workdir = BUILD / f"{sby.stem}_{task}"
     if workdir.exists():
@@ -94,6 +108,7 @@ def run_one(sby, task, mode, depth, timeout):
         timed_out = False
     except subprocess.TimeoutExpired:
         os.killpg(proc.pid, signal.SIGKILL)
+        end_solvers(workdir)
         output, _ = proc.communicate()
         timed_out = True
     elapsed = time.monotonic() - start
