@@ -311,6 +311,53 @@ module qdc_write_queue_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     fe_rq_install_i.valid |-> !shadow_pending_q[fe_rq_install_i.idx]);
 
+  // ENTRY OWNERS AND CREDITS
+  // Owners follow the allocation and free events alone. Every host install holds a credit
+  // until its entry is freed or it merged, and the release port gives it back once.
+  localparam int unsigned CREDIT_W = $clog2(WQ_DEPTH + 1);
+
+  logic [WQ_DEPTH-1:0] owned_q;
+  logic [CREDIT_W-1:0] credits_out_q;
+  logic [CREDIT_W-1:0] host_entries;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q       <= '0;
+      credits_out_q <= '0;
+    end else begin
+      owned_q <= (owned_q & ~free_onehot) | alloc_onehot;
+      credits_out_q <= credits_out_q + CREDIT_W'(fe_wq_install_i.valid && wq_fe_install_ready_o)
+          - CREDIT_W'(wq_fe_release_o.free_valid) - CREDIT_W'(wq_fe_release_o.merge_valid);
+    end
+  end
+
+  always_comb begin
+    host_entries = '0;
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      host_entries += CREDIT_W'(valid_q[entry] && HOST_MASK[entry]);
+    end
+  end
+
+  a_owner_matches_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) owned_q == valid_q);
+
+  a_alloc_owner_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (alloc_onehot & owned_q) == '0 && $onehot0(
+      alloc_onehot
+  ) && install_alloc == (alloc_onehot != '0));
+
+  a_free_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (free_onehot & ~owned_q) == '0 && $onehot0(
+      free_onehot
+  ));
+
+  a_credit_returned_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    credits_out_q == host_entries + CREDIT_W'(wq_fe_release_o.free_valid)
+        + CREDIT_W'(wq_fe_release_o.merge_valid));
+
   /* verilator lint_on SYNCASYNCNET */
 
   // COVER POINTS
