@@ -111,17 +111,17 @@ module qdc_read_queue_formal
 
   // SHADOW OWNERS
   logic [DEPTH-1:0] owned_q;
-  logic [DEPTH-1:0] looked_up_q;  // host installs of the last cycle
+  logic [DEPTH-1:0] lookup_due_q;  // host installs of the last cycle
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q     <= '0;
-      looked_up_q <= '0;
+      owned_q      <= '0;
+      lookup_due_q <= '0;
     end else begin
       owned_q <= (owned_q & ~(release_rd | release_forward | release_complete | release_abort
                               | release_scrub))
           | allocate_host | allocate_fill | allocate_scrub;
-      looked_up_q <= allocate_host;
+      lookup_due_q <= allocate_host;
     end
   end
 
@@ -135,9 +135,9 @@ module qdc_read_queue_formal
       end
 
       // The write queue answers every lookup in the cycle after the install.
-      assume (wq_rq_lookup_i.valid == (looked_up_q != '0));
+      assume (wq_rq_lookup_i.valid == (lookup_due_q != '0));
       if (wq_rq_lookup_i.valid) begin
-        assume (looked_up_q[wq_rq_lookup_i.idx]);
+        assume (lookup_due_q[wq_rq_lookup_i.idx]);
       end
 
       // The scheduler issues an RD only for an entry it is offered.
@@ -156,7 +156,7 @@ module qdc_read_queue_formal
     state_ok = u_dut.valid_q == owned_q
         && u_dut.valid_q == (u_dut.candidate_q | u_dut.lookup_wait_q)
         && (u_dut.candidate_q & u_dut.lookup_wait_q) == '0
-        && u_dut.lookup_wait_q == looked_up_q
+        && u_dut.lookup_wait_q == lookup_due_q
         && (u_dut.pending_q & ~(u_dut.valid_q & HOST_MASK)) == '0
         && (!u_dut.fill_ready_q || !(&u_dut.valid_q[DEPTH-1:HOST]))
         && (!u_dut.scrub_ready_q || !u_dut.valid_q[SCRUB_IDX]);
