@@ -20,7 +20,11 @@ bind qdc_read_queue qdc_read_queue_checker u_qdc_read_queue_checker (
     .fill_accept          (fill_accept),
     .fill_idx             (fill_idx),
     .hidden_all           (hidden_all),
-    .rq_wq_fill_withdraw_o(rq_wq_fill_withdraw_o)
+    .rq_wq_fill_withdraw_o(rq_wq_fill_withdraw_o),
+    .complete_onehot      (complete_onehot),
+    .abort_onehot         (abort_onehot),
+    .scrub_drop_onehot    (scrub_drop_onehot),
+    .withdraw_onehot      (withdraw_onehot)
 );
 
 bind qdc_write_queue qdc_write_queue_checker u_qdc_write_queue_checker (
