@@ -159,7 +159,7 @@ def main():
         unit = sby.stem.removesuffix("_order")
         note = ""
         if task in KNOWN_ISSUES:
-            if outcome in ("fail", "unknown"):
+            if outcome == "fail" or text == "unknown":
                 note = f" (known issue: {KNOWN_ISSUES[task]})"
             elif outcome == "pass":
                 note = " (listed as a known issue)"
