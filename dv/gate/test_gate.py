@@ -97,7 +97,7 @@ def run_case(build, module, testcase, plusargs=()):
 
 @pytest.mark.parametrize("module,testcase", RTL_CASES)
 def test_reduced_rtl(rtl_build, module, testcase):
-    run_case(rtl_build, module, testcase, [f"+verilator+rand+reset+2", f"+verilator+seed+{SEED + 1}"])
+    run_case(rtl_build, module, testcase, ["+verilator+rand+reset+2", f"+verilator+seed+{SEED + 1}"])
 
 
 @pytest.mark.parametrize("module,testcase", NETLIST_CASES)
