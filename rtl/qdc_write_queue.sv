@@ -141,6 +141,13 @@ module qdc_write_queue
 
   // LOOKUP
   logic [WQ_DEPTH-1:0] lookup_match;
+  logic [WQ_DEPTH-1:0] lookup_newest;  // newest entry of its line that a read may match
+  logic scrub_open_q;  // entry 63 newest, unfilled and without host bytes
+  logic scrub_open_d;
+  logic [WQ_DEPTH-1:0] scrub_behind_q;  // entry that entry 63 replaced as newest of the line
+  logic [WQ_DEPTH-1:0] scrub_behind_d;
+  logic scrub_bypass;
+  logic [RQ_DEPTH-1:0] scrub_bypass_wait;
   logic lookup_forwarded;
   logic [RQ_DEPTH-1:0] lookup_forward_mask;
 
@@ -282,10 +289,17 @@ module qdc_write_queue
   assign install_part = fe_wq_install_i.valid ? fe_wq_install_i.part : '0;
   assign install_strb = fe_wq_install_i.valid ? fe_wq_install_i.strb : '0;
 
+  // SCRUB BYPASS
+  // A read skips entry 63 while it holds no host byte and its fill has not returned, and goes to
+  // the DRAM, whose decoder corrects the line as the fill would. It matches the entry that entry
+  // 63 replaced instead, if that is still live. Entry 63 is not exported before its fill returns,
+  // so no pick of its WR is in flight, and its WR waits for the read's RD like any wait row.
+  assign lookup_newest = scrub_open_q ? ((newest_q & ~SCRUB_ONEHOT) | scrub_behind_q) : newest_q;
+
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
       install_match[e] = valid_q[e] && newest_q[e] && (addr_q[e] == install_addr);
-      lookup_match[e]  = valid_q[e] && newest_q[e] && (addr_q[e] == fe_rq_install_i.addr);
+      lookup_match[e]  = valid_q[e] && lookup_newest[e] && (addr_q[e] == fe_rq_install_i.addr);
     end
   end
 
@@ -295,6 +309,15 @@ module qdc_write_queue
   assign install_match_idx = encode(install_match);
   assign install_pred_valid = |(install_match & locked_q & ~wr_sent_q & ~wr_issue_onehot);
   assign lookup_forwarded = |lookup_match;
+  assign scrub_bypass = fe_rq_install_i.valid && scrub_open_q && !lookup_forwarded
+      && (addr_q[WQ_SCRUB_IDX] == fe_rq_install_i.addr);
+
+  always_comb begin
+    scrub_bypass_wait = '0;
+    if (scrub_bypass) begin
+      scrub_bypass_wait[fe_rq_install_i.idx] = 1'b1;
+    end
+  end
 
   assign alloc_onehot = !install_alloc ? '0 : (scrub_install ? SCRUB_ONEHOT : alloc_onehot_q);
 
@@ -408,31 +431,44 @@ module qdc_write_queue
         wait_d[e] = wait_q[e] & rq_wq_pending_i & ~rd_issue_onehot;
       end
     end
+    wait_d[WQ_SCRUB_IDX] |= scrub_bypass_wait;
+
+    scrub_open_d = valid_d[WQ_SCRUB_IDX] && newest_d[WQ_SCRUB_IDX] && !(|mask_d[WQ_SCRUB_IDX])
+        && !fill_done_d[WQ_SCRUB_IDX];
+    if (alloc_onehot[WQ_SCRUB_IDX]) begin
+      scrub_behind_d = install_match;
+    end else begin
+      scrub_behind_d = scrub_behind_q & ~free_onehot;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      newest_q     <= '0;
-      locked_q     <= '0;
-      wr_sent_q    <= '0;
-      buf_read_q   <= '0;
-      fill_busy_q  <= '0;
-      fill_done_q  <= '0;
-      poison_q     <= '0;
-      pred_valid_q <= '0;
-      full_q       <= '0;
+      valid_q        <= '0;
+      newest_q       <= '0;
+      locked_q       <= '0;
+      wr_sent_q      <= '0;
+      buf_read_q     <= '0;
+      fill_busy_q    <= '0;
+      fill_done_q    <= '0;
+      poison_q       <= '0;
+      pred_valid_q   <= '0;
+      full_q         <= '0;
+      scrub_open_q   <= 1'b0;
+      scrub_behind_q <= '0;
     end else begin
-      valid_q      <= valid_d;
-      newest_q     <= newest_d;
-      locked_q     <= locked_d;
-      wr_sent_q    <= wr_sent_d;
-      buf_read_q   <= buf_read_d;
-      fill_busy_q  <= fill_busy_d;
-      fill_done_q  <= fill_done_d;
-      poison_q     <= poison_d;
-      pred_valid_q <= pred_valid_d;
-      full_q       <= full_d;
+      valid_q        <= valid_d;
+      newest_q       <= newest_d;
+      locked_q       <= locked_d;
+      wr_sent_q      <= wr_sent_d;
+      buf_read_q     <= buf_read_d;
+      fill_busy_q    <= fill_busy_d;
+      fill_done_q    <= fill_done_d;
+      poison_q       <= poison_d;
+      pred_valid_q   <= pred_valid_d;
+      full_q         <= full_d;
+      scrub_open_q   <= scrub_open_d;
+      scrub_behind_q <= scrub_behind_d;
     end
   end
 
