@@ -82,6 +82,8 @@ class Bench:
         dut.part_act_limited_i.value = 0
         dut.fe_rq_install_i.value = 0
         dut.fe_wq_install_i.value = 0
+        dut.scrub_wq_valid_i.value = 0
+        dut.scrub_wq_addr_i.value = 0
         dut.sched_col_pick_i.value = 0
         dut.tc_issue_i.value = 0
         dut.tc_bank_state_i.value = 0

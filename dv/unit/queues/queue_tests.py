@@ -2,6 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 import queue_bus as bus
 from queue_bench import Bench, val
@@ -592,6 +593,162 @@ async def random_mix(dut, seed: int, cycles: int, write_rate: float, read_rate: 
         await tb.drain_fatal(limit=600)
     else:
         await tb.drain(limit=600)
+
+
+# SCRUB WRITE-BACK
+# These cases drive the ports directly, because the queue model has no entry 63.
+SCRUB_ENTRY = 63
+READ_BOUND = 12  # cycles from install to RD of a read that meets an unfilled entry 63
+
+
+class ScrubDriver:
+    """Host reads of other lines keep the column bus busy, so entry 63's fill is never picked."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.free = list(range(bus.RQ_HOST))
+        self.lines = {}
+        self.installed_at = {}
+        self.issued_at = {}
+        self.held = set()
+        self.pick = None  # (rq index, line, tag) picked in the last cycle
+        self.stream = 0
+        self.wq_exports = []
+
+    def stream_line(self) -> int:
+        self.stream += 1
+        return bus.addr(bg=self.stream % 8, ba=self.stream // 8 % 4, row=1000 + self.stream, col=9)
+
+    def offered(self) -> list:
+        valid = val(self.dut.rq_sched_valid_o)
+        tags = val(self.dut.rq_sched_tag_o)
+        return [(idx, bus.unpack("rd_tag", tags >> (8 * idx) & 0xFF)) for idx in range(bus.RQ_DEPTH)
+                if valid >> idx & 1]
+
+    def fill_index(self):
+        for idx, tag in self.offered():
+            if tag["kind"] == bus.RTAG_FILL and tag["idx"] == SCRUB_ENTRY:
+                return idx
+        return None
+
+    async def step(self, read_line=None, scrub_line=None, fill=None, dec=0, host_picks=True):
+        """One cycle. Returns the read index installed, or None."""
+        dut = self.dut
+        installed = None
+        word = 0
+        if read_line is not None:
+            installed = self.free.pop(0)
+            self.lines[installed] = read_line
+            self.installed_at[installed] = self.cycle
+            word = bus.pack("rd_install", valid=1, idx=installed, addr=read_line)
+        dut.fe_rq_install_i.value = word
+        dut.scrub_wq_valid_i.value = int(scrub_line is not None)
+        dut.scrub_wq_addr_i.value = scrub_line or 0
+        dut.dec_out_i.value = dec
+
+        issue = 0
+        if self.pick is not None:
+            idx, line, tag = self.pick
+            fields = bus.unpack("dram_addr", line)
+            issue = bus.pack("issue", valid=1, cmd=bus.CMD_RD, rank=fields["rank"], bg=fields["bg"],
+                             ba=fields["ba"], row=fields["row"], col=fields["col"], idx=idx, tag=tag)
+            if bus.unpack("rd_tag", tag)["kind"] == bus.RTAG_HOST:
+                self.issued_at[idx] = self.cycle
+                self.free.append(idx)
+        dut.tc_issue_i.value = issue << (bus.LANE_COL * bus.width("issue"))
+
+        self.pick = None
+        if fill is not None:
+            self.pick = (fill[0], fill[1], bus.tag(bus.RTAG_FILL, SCRUB_ENTRY))
+        elif host_picks:
+            hosts = [idx for idx, tag in self.offered() if tag["kind"] == bus.RTAG_HOST
+                     and idx not in self.held and idx not in self.issued_at]
+            if hosts:
+                idx = min(hosts, key=lambda i: self.installed_at[i])
+                self.pick = (idx, self.lines[idx], bus.tag(bus.RTAG_HOST, idx))
+        pick = 0
+        if self.pick is not None:
+            idx, line, tag = self.pick
+            fields = bus.unpack("dram_addr", line)
+            pick = bus.pack("col_pick", valid=1, idx=idx, tag=tag, bank=bus.bank_of(line),
+                            row=fields["row"], col=fields["col"])
+        dut.sched_col_pick_i.value = pick
+
+        await Timer(1, unit="ns")
+        accepted = val(dut.wq_scrub_accept_o)
+        await RisingEdge(dut.clk_i)
+        await FallingEdge(dut.clk_i)
+        self.cycle += 1
+        self.wq_exports.append(val(dut.wq_sched_valid_o) >> SCRUB_ENTRY & 1)
+        if read_line is not None:
+            for idx in list(self.issued_at):
+                if idx != installed and self.issued_at[idx] < self.installed_at[installed]:
+                    del self.issued_at[idx]
+        return installed if read_line is not None else accepted
+
+    def lookup(self) -> dict:
+        return bus.unpack("wq_lookup", val(self.dut.wq_rq_lookup_o))
+
+
+@cocotb.test()
+async def test_read_skips_unfilled_scrub_writeback(dut):
+    """A read of the scrub line is served from the DRAM while host reads keep entry 63's fill waiting."""
+    tb = await bench(dut)
+    drv = ScrubDriver(dut)
+    assert await drv.step(scrub_line=LINE_A), "scrub write-back not installed"
+    for _ in range(30):
+        await drv.step(read_line=drv.stream_line())
+    assert drv.fill_index() is not None, "entry 63 has no fill waiting in the read queue"
+
+    # read of the scrub line under the stream
+    target = await drv.step(read_line=LINE_A)
+    assert drv.lookup() == {"valid": 1, "idx": target, "forwarded": 0}, \
+        f"read of the scrub line matched entry 63: {drv.lookup()}"
+    for _ in range(READ_BOUND):
+        if target in drv.issued_at:
+            break
+        await drv.step(read_line=drv.stream_line())
+    assert target in drv.issued_at, f"read {target} got no RD within {READ_BOUND} cycles"
+    assert drv.fill_index() is not None, "the stream let entry 63's fill go"
+    for _ in range(40):
+        await drv.step(read_line=drv.stream_line())
+    assert not any(drv.wq_exports), "entry 63 offered its WR before its fill returned"
+
+    # a second read, held, keeps the WR of entry 63 waiting after the fill returns
+    for _ in range(8):
+        await drv.step()
+    held = await drv.step(read_line=LINE_A)
+    drv.held.add(held)
+    assert drv.lookup()["forwarded"] == 0
+    fill_idx = drv.fill_index()
+    await drv.step(fill=(fill_idx, LINE_A))
+    await drv.step()
+    for _ in range(4):
+        await drv.step()
+    fill_data = pattern(0x5C)
+    await drv.step(dec=bus.pack("dec_out", valid=1, tag=bus.tag(bus.RTAG_FILL, SCRUB_ENTRY), ce=1,
+                                data=fill_data))
+    drv.wq_exports.clear()
+    for _ in range(3 * PROGRESS_WAIT):
+        await drv.step()
+    assert not any(drv.wq_exports), "entry 63 offered its WR before an older read of its line sent RD"
+    drv.held.discard(held)
+    for _ in range(3 * PROGRESS_WAIT):
+        await drv.step()
+    assert held in drv.issued_at and drv.wq_exports[-1], "entry 63 not offered after the read's RD"
+
+    # once filled, entry 63 forwards at once
+    late = await drv.step(read_line=LINE_A)
+    assert drv.lookup() == {"valid": 1, "idx": late, "forwarded": 1}
+    for _ in range(READ_BOUND):
+        fwd = bus.unpack("fwd", val(dut.wq_rb_fwd_o))
+        if fwd["valid"]:
+            break
+        await drv.step()
+    assert fwd["valid"] and fwd["idx"] == late and fwd["data"] == fill_data and not fwd["err"], \
+        f"read {late} not forwarded the filled line: {fwd}"
+    del tb
 
 
 @cocotb.test()
