@@ -147,6 +147,11 @@ module qdc_write_queue
   logic [WQ_DEPTH-1:0] scrub_behind_q;  // entry that entry 63 replaced as newest of the line
   logic [WQ_DEPTH-1:0] scrub_behind_d;
   logic scrub_bypass;
+  logic scrub_void_q;  // entry 63 dropped, waits only for its fill to end
+  logic scrub_void;
+  logic [WQ_DEPTH-1:0] scrub_void_onehot;
+  logic [WQ_DEPTH-1:0] scrub_void_next;
+  logic [WQ_DEPTH-1:0] fill_unneeded;  // every byte from the host, or entry 63 dropped
   logic [RQ_DEPTH-1:0] scrub_bypass_wait;
   logic lookup_forwarded;
   logic [RQ_DEPTH-1:0] lookup_forward_mask;
@@ -298,7 +303,7 @@ module qdc_write_queue
 
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      install_match[e] = valid_q[e] && newest_q[e] && (addr_q[e] == install_addr);
+      install_match[e] = valid_q[e] && lookup_newest[e] && (addr_q[e] == install_addr);
       lookup_match[e]  = valid_q[e] && lookup_newest[e] && (addr_q[e] == fe_rq_install_i.addr);
     end
   end
@@ -309,6 +314,10 @@ module qdc_write_queue
   assign install_match_idx = encode(install_match);
   assign install_pred_valid = |(install_match & locked_q & ~wr_sent_q & ~wr_issue_onehot);
   assign lookup_forwarded = |lookup_match;
+  assign scrub_void = host_install && scrub_open_q && (addr_q[WQ_SCRUB_IDX] == install_addr);
+  assign scrub_void_onehot = scrub_void_q ? SCRUB_ONEHOT : '0;
+  assign scrub_void_next = (scrub_void_q || scrub_void) ? SCRUB_ONEHOT : '0;
+  assign fill_unneeded = full_q | scrub_void_onehot;
   assign scrub_bypass = fe_rq_install_i.valid && scrub_open_q && !lookup_forwarded
       && (addr_q[WQ_SCRUB_IDX] == fe_rq_install_i.addr);
 
@@ -361,17 +370,17 @@ module qdc_write_queue
   end
 
   assign fill_need = valid_q & ~full_q & ~fill_done_q & ~fill_busy_q & ~pred_valid_q & ~entry_held
-      & {WQ_DEPTH{!phy_fatal_i}};
+      & ~scrub_void_onehot & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
   assign fill_withdraw = fill_req_q.valid && !fill_take
       && ((part_held[fill_req_q.part] && (fill_req_q.wq_idx != WQ_IDX_W'(WQ_SCRUB_IDX)))
-          || full_q[fill_req_q.wq_idx]);
+          || fill_unneeded[fill_req_q.wq_idx]);
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
   assign fill_load_idx = encode(fill_oldest);
 
   always_comb begin
-    fill_return_full  = |(fill_return_onehot & full_q);
+    fill_return_full  = |(fill_return_onehot & fill_unneeded);
     fill_return_merge = fill_return && !fill_return_full;
   end
 
@@ -379,7 +388,8 @@ module qdc_write_queue
   // An entry leaves after its WR data read, or without a WR after a fatal PHY error, unless a
   // read still waits to be forwarded from it. A read matching it in this cycle pins it, so that
   // free is cancelled.
-  assign free_ready = valid_q & (buf_read_q | fatal_discard) & ~entry_pinned;
+  assign free_ready = valid_q & (buf_read_q | fatal_discard | (scrub_void_onehot & ~fill_busy_q))
+      & ~entry_pinned;
 
   qdc_find_first #(
       .WIDTH(WQ_DEPTH)
@@ -407,12 +417,13 @@ module qdc_write_queue
       end
       full_d[e] = &mask_d[e];
       poison_clear[e] = (alloc_onehot[e] || merge_onehot[e]) && full_d[e];
-      poison_set[e] = !full_q[e] && ((fill_return_onehot[e] && fill_merge_q.ue)
+      poison_set[e] = !fill_unneeded[e] && ((fill_return_onehot[e] && fill_merge_q.ue)
           || fill_abort_onehot[e]);
     end
 
     valid_d = (valid_q & ~free_onehot) | alloc_onehot;
-    newest_d = (newest_q & ~(install_alloc ? install_match : '0) & ~free_onehot) | alloc_onehot;
+    newest_d = (newest_q & ~(install_alloc ? install_match : '0) & ~free_onehot
+        & ~(scrub_void ? SCRUB_ONEHOT : '0)) | alloc_onehot;
     locked_d = (locked_q | (lock_onehot & valid_q)) & ~alloc_onehot;
     wr_sent_d = (wr_sent_q | wr_issue_onehot) & ~alloc_onehot;
     buf_read_d = (buf_read_q | buf_read_onehot) & ~alloc_onehot;
@@ -456,6 +467,7 @@ module qdc_write_queue
       full_q         <= '0;
       scrub_open_q   <= 1'b0;
       scrub_behind_q <= '0;
+      scrub_void_q   <= 1'b0;
     end else begin
       valid_q        <= valid_d;
       newest_q       <= newest_d;
@@ -469,6 +481,7 @@ module qdc_write_queue
       full_q         <= full_d;
       scrub_open_q   <= scrub_open_d;
       scrub_behind_q <= scrub_behind_d;
+      scrub_void_q   <= scrub_void_next[WQ_SCRUB_IDX] && !alloc_onehot[WQ_SCRUB_IDX];
     end
   end
 
@@ -570,8 +583,9 @@ module qdc_write_queue
     end else begin
       for (int e = 0; e < WQ_DEPTH; e++) begin
         sched_valid_q[e] <= valid_q[e] && !wr_sent_d[e] && (full_d[e] || fill_done_d[e])
-            && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i;
-        progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e]
+            && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i
+            && !scrub_void_next[e];
+        progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e] && !scrub_void_next[e]
             && ((e == WQ_SCRUB_IDX) || !part_capped_i[alloc_onehot[e] ? install_part : part_q[e]]);
       end
       for (int g = 0; g < GROUPS; g++) begin
@@ -713,7 +727,7 @@ module qdc_write_queue
   assign wq_scrub_accept_o = scrub_install;
   assign wq_rq_lookup_o = lookup_q;
   assign wq_rq_fill_req_o = fill_req_q;
-  assign wq_rq_fill_full_o = full_q;
+  assign wq_rq_fill_full_o = fill_unneeded;
   assign wq_enc_data_o = '{valid: enc_valid_q, poison: enc_poison_q, data: buf_rd_data};
   assign wq_rb_fwd_o = '{valid: fwd_valid, idx: fwd_idx, err: fwd_err, data: buf_rd_data};
   assign wq_sched_progress_count_o = progress_count_q;

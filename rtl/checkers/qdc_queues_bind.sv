@@ -62,6 +62,7 @@ bind qdc_write_queue qdc_write_queue_checker u_qdc_write_queue_checker (
     .fill_abort_onehot    (fill_abort_onehot),
     .free_onehot          (free_onehot),
     .fatal_discard        (fatal_discard),
+    .scrub_void_q         (scrub_void_q),
     .entry_pinned         (entry_pinned),
     .fill_req_valid       (fill_req_q.valid),
     .fill_take            (fill_take),

@@ -45,6 +45,7 @@ module qdc_write_queue_checker
     input logic            [WQ_DEPTH-1:0] fill_abort_onehot,
     input logic            [WQ_DEPTH-1:0] free_onehot,
     input logic            [WQ_DEPTH-1:0] fatal_discard,
+    input logic                           scrub_void_q,
     input logic            [WQ_DEPTH-1:0] entry_pinned,
     input logic                           fill_req_valid,
     input logic                           fill_take,
@@ -76,6 +77,8 @@ module qdc_write_queue_checker
   localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
   localparam logic [WQ_DEPTH-1:0] SCRUB_ONEHOT = WQ_DEPTH'(1) << WQ_SCRUB_IDX;
 
+  logic [WQ_DEPTH-1:0] scrub_void_ready;
+
   // ALLOCATION AND FREE
   a_alloc_free_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (alloc_onehot & valid_q) == '0);
@@ -104,7 +107,15 @@ module qdc_write_queue_checker
 
   a_free_after_data_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-    (free_onehot & ~(valid_q & (buf_read_q | fatal_discard) & ~entry_pinned)) == '0);
+    (free_onehot & ~(valid_q & (buf_read_q | fatal_discard | scrub_void_ready) & ~entry_pinned))
+        == '0);
+
+  // A dropped write-back leaves without a WR once its fill has ended
+  assign scrub_void_ready = scrub_void_q ? (SCRUB_ONEHOT & ~fill_busy_q) : '0;
+
+  a_scrub_void_no_wr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    scrub_void_q |-> !sched_valid_q[WQ_SCRUB_IDX] && !wr_issue_onehot[WQ_SCRUB_IDX]);
 
   a_discard_only_fatal :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

@@ -615,6 +615,10 @@ class ScrubDriver:
         self.pick = None  # (rq index, line, tag) picked in the last cycle
         self.stream = 0
         self.wq_exports = []
+        self.fill_lines = {}  # write-queue index -> line of its fill request
+        self.dram = {}
+        self.returns = []  # (cycle, write-queue index) of host fills in flight
+        self.fills_issued = []
 
     def stream_line(self) -> int:
         self.stream += 1
@@ -632,9 +636,23 @@ class ScrubDriver:
                 return idx
         return None
 
-    async def step(self, read_line=None, scrub_line=None, fill=None, dec=0, host_picks=True):
-        """One cycle. Returns the read index installed, or None."""
+    async def step(self, read_line=None, scrub_line=None, fill=None, dec=0, host_picks=True, write=None):
+        """One cycle. Returns the read index installed, or the scrub accept."""
         dut = self.dut
+        request = bus.unpack("fill_req", val(dut.wq_rq_fill_req_o))
+        if request["valid"]:
+            self.fill_lines[request["wq_idx"]] = request["addr"]
+        due = [item for item in self.returns if item[0] <= self.cycle]
+        if due and not dec:
+            self.returns.remove(due[0])
+            wq_idx = due[0][1]
+            dec = bus.pack("dec_out", valid=1, tag=bus.tag(bus.RTAG_FILL, wq_idx),
+                           data=self.dram.get(self.fill_lines[wq_idx], 0))
+        word = 0
+        if write is not None:
+            line, strb, data = write
+            word = bus.pack("wr_install", valid=1, addr=line, strb=strb, data=data)
+        dut.fe_wq_install_i.value = word
         installed = None
         word = 0
         if read_line is not None:
@@ -653,18 +671,27 @@ class ScrubDriver:
             fields = bus.unpack("dram_addr", line)
             issue = bus.pack("issue", valid=1, cmd=bus.CMD_RD, rank=fields["rank"], bg=fields["bg"],
                              ba=fields["ba"], row=fields["row"], col=fields["col"], idx=idx, tag=tag)
-            if bus.unpack("rd_tag", tag)["kind"] == bus.RTAG_HOST:
+            kind = bus.unpack("rd_tag", tag)
+            if kind["kind"] == bus.RTAG_HOST:
                 self.issued_at[idx] = self.cycle
                 self.free.append(idx)
+            elif kind["idx"] != SCRUB_ENTRY:
+                self.returns.append((self.cycle + 6, kind["idx"]))
+                self.fills_issued.append(kind["idx"])
         dut.tc_issue_i.value = issue << (bus.LANE_COL * bus.width("issue"))
 
         self.pick = None
         if fill is not None:
             self.pick = (fill[0], fill[1], bus.tag(bus.RTAG_FILL, SCRUB_ENTRY))
         elif host_picks:
+            host_fills = [(idx, tag["idx"]) for idx, tag in self.offered() if tag["kind"] == bus.RTAG_FILL
+                          and tag["idx"] != SCRUB_ENTRY and tag["idx"] not in self.fills_issued]
             hosts = [idx for idx, tag in self.offered() if tag["kind"] == bus.RTAG_HOST
                      and idx not in self.held and idx not in self.issued_at]
-            if hosts:
+            if host_fills:
+                idx, wq_idx = host_fills[0]
+                self.pick = (idx, self.fill_lines[wq_idx], bus.tag(bus.RTAG_FILL, wq_idx))
+            elif hosts:
                 idx = min(hosts, key=lambda i: self.installed_at[i])
                 self.pick = (idx, self.lines[idx], bus.tag(bus.RTAG_HOST, idx))
         pick = 0
@@ -677,6 +704,7 @@ class ScrubDriver:
 
         await Timer(1, unit="ns")
         accepted = val(dut.wq_scrub_accept_o)
+        assert write is None or val(dut.wq_fe_install_ready_o), "write install stalled"
         await RisingEdge(dut.clk_i)
         await FallingEdge(dut.clk_i)
         self.cycle += 1
@@ -748,6 +776,39 @@ async def test_read_skips_unfilled_scrub_writeback(dut):
         await drv.step()
     assert fwd["valid"] and fwd["idx"] == late and fwd["data"] == fill_data and not fwd["err"], \
         f"read {late} not forwarded the filled line: {fwd}"
+    del tb
+
+
+@cocotb.test()
+async def test_host_write_drops_unfilled_scrub_writeback(dut):
+    """A host write to the scrub line takes an entry of its own, whose fill reads and corrects the line."""
+    tb = await bench(dut)
+    drv = ScrubDriver(dut)
+    drv.dram[LINE_A] = pattern(0x11)
+    assert await drv.step(scrub_line=LINE_A), "scrub write-back not installed"
+    for _ in range(30):
+        await drv.step(read_line=drv.stream_line())
+    assert drv.fill_index() is not None, "entry 63 has no fill waiting in the read queue"
+
+    await drv.step(write=(LINE_A, LOW_HALF, pattern(0x22)))
+    for _ in range(4):
+        await drv.step(read_line=drv.stream_line())
+    target = await drv.step(read_line=LINE_A)
+    assert drv.lookup() == {"valid": 1, "idx": target, "forwarded": 1}, \
+        f"read of the written line did not match the host entry: {drv.lookup()}"
+    fwd = None
+    for _ in range(4 * READ_BOUND):
+        await drv.step(read_line=drv.stream_line())
+        fwd = bus.unpack("fwd", val(dut.wq_rb_fwd_o))
+        if fwd["valid"] and fwd["idx"] == target:
+            break
+    assert fwd["valid"] and fwd["idx"] == target, f"read {target} not forwarded in {4 * READ_BOUND} cycles"
+    expected = (pattern(0x22) & LOW_HALF_BITS) | (pattern(0x11) & ~LOW_HALF_BITS & ((1 << 512) - 1))
+    assert fwd["data"] == expected and not fwd["err"], "forward does not carry the host bytes over the filled line"
+    for _ in range(10):
+        await drv.step(read_line=drv.stream_line())
+    assert drv.fill_index() is None, "entry 63 kept its fill after a host write took the line"
+    assert not any(drv.wq_exports), "entry 63 offered a WR after a host write took the line"
     del tb
 
 
