@@ -646,12 +646,24 @@ INT_STATUS.UE. An uncorrectable line is left as it is. A corrected line is writt
 an all-zero byte mask, which the controller installs in write-queue entry 63 in a cycle without a host install.
 Under the queue rules it merges into a mergeable entry of the line if there is one, since that entry's own fill
 rewrites the line corrected, and otherwise entry 63 takes it. Like any partial write, entry 63 is filled and then
-written, and host writes to the line merge into it meanwhile, so the WR carries the corrected line under every host
-byte written since. A host write is therefore never overwritten by old data, and one merged into entry 63 is
-written with the write-back, at the priority of scrub. A host read that meets entry 63 before its fill has returned
-waits for that fill, so it is also served at the priority of scrub. The fill of entry 63 is logged with
-SOURCE 2 as well, so a scrubbed single-device error normally adds two to ECC_CE_COUNT. If that fill is
-uncorrectable, entry 63 is written poisoned like any fill and INT_STATUS.POISONED_FILL is set.
+written.
+
+Until the fill of entry 63 has returned, the entry holds no host byte, and host requests to the line behave as if it
+were not there:
+
+- A host read of the line does not match entry 63. It is forwarded from an older write entry of the line if there
+  is one and otherwise reads the DRAM, whose decoder corrects the line as the fill would. The WR of entry 63 is not
+  sent before the RD of such a read.
+- A host write to the line does not merge into entry 63. It takes a write entry of its own, whose fill rewrites the
+  line corrected under the host bytes. Entry 63 is then dropped without a WR. Its fill is withdrawn if it has not
+  been sent, and one already sent is still logged but sets no INT_STATUS.POISONED_FILL.
+
+Once the fill has returned, host writes to the line merge into entry 63, so the WR carries the corrected line under
+every host byte written since, and host reads of the line are forwarded from it at once. A host write is therefore
+never overwritten by old data, and a host read of the line never waits for the fill of entry 63. A host write merged
+into entry 63 is written with the write-back, at the priority of scrub. The fill of entry 63 is logged with SOURCE 2
+as well, so a scrubbed single-device error normally adds two to ECC_CE_COUNT. If that fill is uncorrectable, entry
+63 is written poisoned like any fill and INT_STATUS.POISONED_FILL is set.
 
 After a fatal PHY error no scrub read is requested, and a scrub read or write-back in progress ends as any read or
 write does.
