@@ -355,10 +355,26 @@ front end presents no install and no fill merge is due, by steering the scrub ad
   locked entry it becomes that entry's successor.
 - If entry 63 is still taken by the previous write-back and nothing can be merged into, the write-back waits.
 
-Entry 63 then requests its fill like any partial entry, and host writes merge into it. Its partition field is 0,
-but no partition's cap or ACT limit stops its fill request, and its fill RD, ACTs, PREs and WR are not charged. Its
-free returns no credit. The decoder result of its fill carries ``RTAG_FILL`` with index 63, which the error log
-records as SOURCE 2.
+Entry 63 then requests its fill like any partial entry. Its partition field is 0, but no partition's cap or ACT
+limit stops its fill request, and its fill RD, ACTs, PREs and WR are not charged. Its free returns no credit. The
+decoder result of its fill carries ``RTAG_FILL`` with index 63, which the error log records as SOURCE 2.
+
+The fill of entry 63 can wait without bound, so no host request may wait for it. While entry 63 is the newest entry
+of its line, has no host byte and has no fill data (``scrub_open_q``), the write queue hides it from host requests:
+
+- The lookup and install CAMs see, in its place, the entry that entry 63 replaced as newest (``scrub_behind_q``,
+  taken from the install match at allocation and cleared when that entry is freed). A read matching that entry is
+  forwarded from it as usual.
+- A read that matches nothing goes to the DRAM and is added to the wait row of entry 63. Entry 63 is not exported
+  before its fill returns, so no WR pick of it can be in flight when its wait row grows, and the read's RD always
+  goes before the WR. Without the wait row, an older read could see host bytes merged into entry 63 after a younger
+  read had been forwarded from it.
+- A host write allocates an entry of its own, with the entry behind as its predecessor, and marks entry 63 dropped
+  (``scrub_void_q``). A dropped entry 63 asks for no fill, shows as full to the fill withdrawal so that a taken fill
+  is given back, merges no fill data, sets no poison, is never exported and leaves through the free pick once no
+  fill is outstanding.
+
+Once its fill has returned, entry 63 takes host merges and forwards like any entry.
 
 The scrub read, entry 63 and entry 63's fill form the scrub requester. Both S1a selects leave them out of their
 candidates and partition summaries, and ``qdc_sched_scrub`` registers one column pick and one row pick for them in
