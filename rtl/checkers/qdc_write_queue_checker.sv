@@ -113,6 +113,11 @@ module qdc_write_queue_checker
   // A dropped write-back leaves without a WR once its fill has ended
   assign scrub_void_ready = scrub_void_q ? (SCRUB_ONEHOT & ~fill_busy_q) : '0;
 
+  // No host read waits on the fill of entry 63
+  a_scrub_pinned_only_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    entry_pinned[WQ_SCRUB_IDX] |-> full_q[WQ_SCRUB_IDX] || fill_done_q[WQ_SCRUB_IDX]);
+
   a_scrub_void_no_wr :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     scrub_void_q |-> !sched_valid_q[WQ_SCRUB_IDX] && !wr_issue_onehot[WQ_SCRUB_IDX]);
