@@ -167,3 +167,15 @@ Decisions the models forced
 - Poison is per line. A poisoned line in the DRAM makes the fill of every later partial write uncorrectable, so the
   line returns SLVERR until one write, or writes merged into one entry, covers every byte. Two partial writes in
   separate entries that together cover the line leave it poisoned.
+
+Scrub write-back
+----------------
+
+Neither model contains entry 63, and we argued its hiding from host requests by hand against the outcome rules.
+While entry 63 is unfilled it holds no host byte, so its WR would only rewrite the line with what the decoder
+already returns. A read that passes over it to the DRAM joins its wait row, as a read looked up before an allocation
+does, so that read is ordered before every host byte merged into entry 63 later. Without the wait row, a younger
+read forwarded from entry 63 could miss a byte that an older read saw after the WR. A host write dropping entry 63
+takes the same predecessor and wait row that entry 63 had, so it orders exactly as entry 63 would have. The two
+cases are directed tests of the queue testbench, ``test_read_skips_unfilled_scrub_writeback`` and
+``test_host_write_drops_unfilled_scrub_writeback``.
