@@ -176,6 +176,7 @@ While entry 63 is unfilled it holds no host byte, so its WR would only rewrite t
 already returns. A read that passes over it to the DRAM joins its wait row, as a read looked up before an allocation
 does, so that read is ordered before every host byte merged into entry 63 later. Without the wait row, a younger
 read forwarded from entry 63 could miss a byte that an older read saw after the WR. A host write dropping entry 63
-takes the same predecessor and wait row that entry 63 had, so it orders exactly as entry 63 would have. The two
+takes the entry behind it as predecessor and every pending read of the line into its wait row, which covers what
+entry 63 still waited for. The two
 cases are directed tests of the queue testbench, ``test_read_skips_unfilled_scrub_writeback`` and
 ``test_host_write_drops_unfilled_scrub_writeback``.
