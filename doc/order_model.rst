@@ -177,6 +177,5 @@ already returns. A read that passes over it to the DRAM joins its wait row, as a
 does, so that read is ordered before every host byte merged into entry 63 later. Without the wait row, a younger
 read forwarded from entry 63 could miss a byte that an older read saw after the WR. A host write dropping entry 63
 takes the entry behind it as predecessor and every pending read of the line into its wait row, which covers what
-entry 63 still waited for. The two
-cases are directed tests of the queue testbench, ``test_read_skips_unfilled_scrub_writeback`` and
-``test_host_write_drops_unfilled_scrub_writeback``.
+entry 63 still waited for. The two cases are directed tests of the queue testbench,
+``test_read_skips_unfilled_scrub_writeback`` and ``test_host_write_drops_unfilled_scrub_writeback``.
