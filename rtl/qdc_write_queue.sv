@@ -299,6 +299,8 @@ module qdc_write_queue
   // the DRAM, whose decoder corrects the line as the fill would. It matches the entry that entry
   // 63 replaced instead, if that is still live. Entry 63 is not exported before its fill returns,
   // so no pick of its WR is in flight, and its WR waits for the read's RD like any wait row.
+  // A host write to the line allocates its own entry instead and drops entry 63, because the
+  // fill of the new entry corrects the line too and runs at the priority of its partition.
   assign lookup_newest = scrub_open_q ? ((newest_q & ~SCRUB_ONEHOT) | scrub_behind_q) : newest_q;
 
   always_comb begin
