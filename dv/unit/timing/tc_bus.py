@@ -37,7 +37,7 @@ TIMING_FIELDS = [
 
 LAYOUTS = {
     "cfg": [("enable", 1), ("tim", sum(bits for _, bits in TIMING_FIELDS)), ("map", 102), ("sched", 36),
-            ("refresh", 24), ("acct", 56)],
+            ("refresh", 24), ("acct", 72)],
     "timing": TIMING_FIELDS,
     "col_pick": [("valid", 1), ("write", 1), ("ap", 1), ("idx", 6), ("bank", 6), ("row", 16), ("col", 7),
                  ("part", 4), ("tag", 8)],
