@@ -15,7 +15,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
 EXTRA_PLUSARGS = os.environ.get("QDC_PLUSARGS", "").split()
 REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against an existing build, for quick reruns
-BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "0")) or (2 if COVERAGE else os.cpu_count() or 2)
+BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "0")) or os.cpu_count() or 2
 TOPLEVEL = "qdc_ddrc"
 
 # Top-level tests by module. Each module under dv/tests owns its list.
