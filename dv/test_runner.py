@@ -150,15 +150,15 @@ TESTS = {
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
     "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 with row conflicts on the weight-4 partition give the weight-1 partition 0.091 and 0.095 of 0.10",
+        "weights 4:3:2:1 with row conflicts on the weight-4 partition give the weight-1 partition 0.090 and 0.094 of 0.10",
     "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.095 of 0.10",
+        "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.093 of 0.10",
     "test_isolation_same_bank_refresh":
-        "in same-bank refresh mode the 10% reader's p99 read latency under load misses its bound of three times idle",
+        "in same-bank refresh mode the 10% reader's p99 read latency under load is 84 cycles against a bound of 83.5",
     "test_min_write_batch":
         "batches that start while no read waits run past MIN_WR_BATCH until a read arrives, and the test counts them",
     "test_floor":
-        "a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some windows",
+        "a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in its first window",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -24,7 +24,8 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
        |  entries        | entries   +--->| ECC dec   |<---|  4 lanes,     |
    +---v-----------------v------+    |    +-----------+    |  write launch,|
    | scheduler (S1a, S1b)       |<---+-- partition order   |  read capture |
-   +-------------+--------------+    |   (accounting)      +-------^-------+
+   | + patrol scrub requester   |    |   and lag hold      +-------^-------+
+   +-------------+--------------+    |   (accounting)              |
                  | picks             |                             |
    +-------------v--------------+    |    +---------------------+  |
    | timing checker (S2, S3)    |----+----| refresh, row-hammer |  |
@@ -45,23 +46,30 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
 - 16 partitions with per-partition reserves and a signed shared pool behind registered ready bits. The accounting
   unit charges every command in DRAM clocks, orders partitions by weighted virtual time with urgent floors first,
   caps a partition at its ceiling per window, limits ACTs per partition, and applies staged configuration together
-  at a window boundary.
+  at a window boundary. A partition more than ACCT_LAG ahead of the smallest virtual time among the partitions with
+  work in the current direction gets no ACT or PRE until the others catch up.
 - Scheduler with one column and two row picks per cycle, first-ready oldest-first within the partition order, read
-  and write batching with watermarks, open page with idle timeout or auto-precharge, and a row-hit streak cap.
+  and write batching with watermarks counted in picked commands, open page with idle timeout or auto-precharge, and
+  a row-hit streak cap counted in picks.
 - Timing checker with 64 bank machines enforcing every programmed constraint in DRAM clocks at slot resolution.
 - Refresh per rank (all-bank) or per bank set (same-bank), postponed under load up to POSTPONE_MAX, pulled in when
-  idle up to PULLIN_MAX, and urgent at its budget.
+  idle up to PULLIN_MAX, and urgent at its budget. Sequences of different ranks and bank sets overlap, a closed set
+  goes straight to REFsb or REFab, and a set is blocked only until its refresh issues.
 - Row-hammer tracker with a 16-entry space-saving table per bank in one 32 x 480 RAM per rank, and RFMsb or RFMab
   when a row reaches RH_THRESHOLD.
 - RS(10,8) chipkill ECC over GF(2^8), correcting any single-device failure, with poisoning of uncorrectable fills.
 - Error log with CE and UE counts, the last corrected and first uncorrectable line with device, syndrome and source,
   and a CE threshold interrupt.
-- Patrol scrub that walks every line of the configured capacity at the lowest priority and writes corrected lines
-  back through a zero-mask partial write, so newer host bytes always win.
+- Patrol scrub as a requester of its own at the lowest priority, outside every partition's limits, that walks every
+  line of the configured capacity and writes corrected lines back through a zero-mask partial write, so newer host
+  bytes always win. No host read waits for the write-back's fill.
 - Five 48-bit counters per partition (reads, writes, charged DRAM time, ACTs, capped cycles) and the maximum read
   latency, read over APB with a snapshot.
+- CTRL.ENABLE can be cleared under traffic. The ready outputs fall in the cycle the core sees it, every accepted
+  request completes, and refresh keeps running until ENABLE is set again.
 - Sticky fatal PHY error handling, under which every request still completes.
-- APB4 register file across a four-phase clock crossing, and a C header in `sw/qdc_regs.h`.
+- APB4 register file across a four-phase clock crossing with a phase bit, so a reset of either side never replays,
+  loses or invents an access, and a C header in `sw/qdc_regs.h`.
 
 The specification is `doc/interface.rst`. The microarchitecture is described in `doc/architecture.rst`, the
 review findings in `doc/design_review.rst`, the ordering model in `doc/order_model.rst` and the tests in
@@ -73,12 +81,13 @@ review findings in `doc/design_review.rst`, the ordering model in `doc/order_mod
 |---|---|
 | `rtl/` | the design, file lists `qdc_ddrc.f` (simulation and lint) and `qdc_ddrc_asap7.f` (synthesis build) |
 | `rtl/checkers/` | bound assertion modules |
-| `dv/` | Python device, transaction-level and partition models, cocotb top-level tests, unit testbenches |
+| `dv/` | Python device, transaction-level and partition models, cocotb top-level tests, unit testbenches, gate-level tests |
+| `formal/` | SymbiYosys wrappers and tasks, one wrapper per unit |
 | `model/` | Murphi models of the queue ordering protocol |
 | `mutants/` | the table of deliberate one-line test bugs and the unit each belongs to |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `syn/` | OpenROAD flow configuration, constraints and layout scripts for ASAP7 |
 | `sw/` | register header |
-| `scripts/` | lint, elaboration and mutant scripts |
+| `scripts/` | lint, elaboration, coverage and mutant scripts |
 
 ## Running the checks
 
@@ -89,17 +98,30 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
-checks for latches, loops, undriven and multiply driven nets), `make test` (unit and top-level tests with
-assertions on) and `make mutants`. `.ci/run` installs the Python packages listed in `dv/requirements.txt` and the
-rumur and ccache packages first. A test listed as a known issue runs as an expected failure and does not fail CI.
-`make model` runs the ordering models with rumur, `make coverage` measures code coverage and `make synth` runs
-synthesis on ASAP7. None of the three is part of CI. `.ci/run` on a clean clone took 28.5 minutes on this machine
-(8 cores), of which the unit tests took 4 minutes and the top-level tests 9, and the mutants most of the rest.
+checks for latches, loops, undriven and multiply driven nets), `make coverage`, `make formal` and `make mutants`.
+`make coverage` runs every unit and top-level test of `make test` once, with assertions and coverage on, and then
+reports coverage, so CI runs each test once. `make test` runs the same tests without coverage. `.ci/run` installs
+the Python packages listed in `dv/requirements.txt` and the rumur and ccache packages first. A test listed as a
+known issue runs as an expected failure and does not fail CI. `make model` runs the ordering models with rumur,
+`make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the gate-level tests. None of these is
+part of CI.
+
+A `.ci/run` on a clean clone of this release took 4 minutes for `make lint` and `make elab`, 6 minutes for the unit
+benches and 26 minutes for the top-level tests in `make coverage` (8 cores), while `make mutants` ran beside it on
+the same machine. `make formal` took 105 s with four jobs, and `make mutants` 29 minutes with four jobs
+beside the coverage run. The sum, about 67 minutes, misses the aim of half an hour on 8 cores. That run's
+coverage report failed on three stale waivers and its timing unit bench on the accounting configuration's new
+width, both fixed since. After the fixes the timing bench passed alone with coverage and `make mutants` passed with
+every base run, but `.ci/run` has not been run whole on this release. On two cores (`taskset`, while other
+builds loaded the machine) the previous state of the checks took 85 minutes up to the coverage report (28 minutes
+of unit benches, 51 of top-level tests) and then stopped on a stale waiver, so `make formal` and `make mutants` were
+not timed on two cores.
 
 ## Measured results
 
-Every figure below was measured by `make test-top` on seed 1, from the command trace at the slot interface. A test
-fails when its figure misses the target, except the tests listed under known issues.
+Every figure below comes from the command trace at the slot interface on seed 1. The figures were taken from the
+`make coverage` step of a `.ci/run`, which runs the tests of `make test-top` with coverage on and gives the same
+cycle counts. A test fails when its figure misses the target, except the tests listed under known issues.
 
 The throughput tests (`test_throughput_*`) count data-bus bursts over a 3,000-cycle window after 600 cycles of
 warm-up, with all-bank refresh at the reference tREFI and a postponement budget of one, so that the window carries
@@ -107,50 +129,103 @@ the refreshes owed in it.
 
 | traffic | target | measured |
 |---|---|---|
-| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 81.2% |
-| sequential reads on one ID | 90% | 92.5% |
-| random 2:1 read-to-write | 60% | 74.6% |
+| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 80.5% |
+| sequential reads on one ID | 90% | 92.4% |
+| random 2:1 read-to-write | 60% | 65.6% |
 
 The fairness tests (`test_fairness_conflict_on_weight_4` and `_on_weight_1`) run four saturating partitions
 weighted 4:3:2:1, one of which issues only row conflicts into one bank group, and compute each partition's DRAM time
-from the trace over two 20,000-cycle spans after warm-up. The isolation tests (`test_isolation_*`) measure the 99th
-percentile read latency of a partition reading at 10% of peak while the other 15 saturate, one of them hammering
-two rows, against three times its mean latency with the others idle. Both targets are missed.
+from the trace over two 20,000-cycle spans after warm-up, with ACCT_LAG at its reset value of 512. The isolation
+tests (`test_isolation_*`) measure the 99th percentile read latency of a partition reading at 10% of peak while the
+other 15 saturate, one of them hammering two rows, against three times its mean latency with the others idle. The
+10% reader's FLOOR_PCT is 30, sized from its own demand by the rule of the specification's Partition accounting
+section, and the test logs what each read above the 99th percentile waited for.
 
 | test | target | measured (span 1, span 2) |
 |---|---|---|
-| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.359/0.357, 0.282/0.294, 0.201/0.205, 0.158/0.145 |
-| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.367/0.367, 0.318/0.322, 0.213/0.210, 0.103/0.101 |
-| isolation, same-bank refresh | p99 within 3 x idle (83 cycles) | 98 cycles |
-| isolation, all-bank refresh (reported, not a target) | 93.8 cycles | 144 cycles |
+| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.410/0.414, 0.306/0.299, 0.194/0.193, 0.090/0.094 |
+| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.399/0.410, 0.309/0.304, 0.198/0.194, 0.094/0.093 |
+| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 84 cycles |
+| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 132 cycles |
 
-`make coverage` runs the unit benches of the queues, the timing checker, the tracker and the accounting unit, and
-every top-level test, on Verilator with line and user coverage (`QDC_COVERAGE=1`, built under `build/coverage`). It
-merges the coverage files with `verilator_coverage`, reports line and branch coverage of `rtl/` per unit and file
-with the uncovered blocks and branches, and counts every cover property of the bound checkers. Checkers and macro
-models are left out. The target is 90% of lines and of branches after the waivers in `dv/coverage_waivers.tsv`, each
-with its reason. A missing or unreadable coverage file, an unreached cover property or a waiver that removes nothing
-fails the target.
+Of the reads above the 99th percentile, in same-bank mode one waited on a refresh or RFM of its bank, four on
+another partition's row in its bank and six on a write batch (a read can have several causes). In all-bank mode
+seven waited on a refresh or RFM of their bank, two on another partition's row and five on a write batch.
+
+### Formal proofs
+
+`make formal` runs each SymbiYosys property of `formal/` as its own task, three at a time, and prints one line per
+property. Each property is an immediate assertion in a wrapper of its unit, and the same property is concurrent SVA
+in the unit's bound checker, so it also runs in every simulation. A property that is not proved or bounded fails the
+target, except those listed under known issues. The run below took 105 s with four jobs.
+
+| property | unit and size | result (`make formal`) |
+|---|---|---|
+| a read index is handed out only while free | `qdc_fe_read`, full size | proved |
+| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved |
+| no B without an accepted write | `qdc_fe_write`, full size | proved |
+| B responses in AW order, one per write | `qdc_fe_write`, full size | proved |
+| occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions | proved |
+| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions | proved |
+| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions | proved |
+| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved |
+| a read-queue entry is released once per allocation | `qdc_read_queue`, full size | undecided (known issue) |
+| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved |
+| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved |
+| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved |
+| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs | proved |
+| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs | proved |
+| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs | proved |
+| at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | undecided (known issue) |
+| a write-queue entry is allocated only while free | `qdc_write_queue`, full size | bounded, depth 12 |
+| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, full size | bounded, depth 12 |
+
+The register-crossing proofs found a fault in the crossing as it was: after a reset, the APB side could link up on a
+stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
+own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
+all three properties are proved. These properties of the plan are not proved yet: a WR never issuing before an
+older read of its line has sent its RD, reads forwarding in AR order, the bound on picking the oldest eligible entry,
+the rule that the lag hold never holds every contending partition (asserted in the accounting checker only), and
+the "at least once" half of release exactly once for return-buffer entries and B responses.
+
+### Coverage
+
+`make coverage` builds every unit bench and the top level with line and user coverage (`QDC_COVERAGE=1`, under
+`build/coverage`): the queues, the timing checker, the tracker and its smoke bench, the accounting unit and its smoke
+bench, the ECC, PHY and refresh bench, the register bench at three APB clock ratios and the RAM wrapper in five
+builds. It merges the coverage files with `verilator_coverage` and reports line and branch coverage of `rtl/` per
+unit and file with the uncovered blocks and branches, and counts every cover property of the bound checkers.
+Checkers and macro models are left out. The target is 90% of lines and of branches after the waivers in
+`dv/coverage_waivers.tsv`, each with its reason, and every test of the test plan run. A missing or unreadable
+coverage file, an unreached cover property, a test-plan entry that did not run or a waiver that removes nothing
+fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.7% (3,159 of 3,170) |
-| RTL branches, after waivers | 90% | 98.7% (907 of 919) |
-| cover properties of the checkers | every one | 32 of 32 |
+| RTL lines, after waivers | 90% | 99.6% (3,376 of 3,388) |
+| RTL branches, after waivers | 90% | 99.2% (971 of 979) |
+| cover properties of the checkers | every one | 34 of 34 |
+| test-plan entries run | every one | 76 of 76 |
 
-The run took 26 minutes with three jobs, and its simulations run about 1.8 times slower than in `make test-top`.
-`test_scrub_read_auto_precharge` was added during that run and was run with coverage on its own before the report.
-The remaining holes are the ROW_BITS clamp of the address map and of the scrub unit, APB accesses refused for a
-strobe error or a core in reset, the scrub unit's default state arm, saturation of the error-log counts, the
-refresh owed counts and the accounting sums, two ACTs to one rank in one cycle, a write launch at wheel offset 0
-and WM_HIGH at or below WM_LOW.
+That run failed the target on three waivers that no longer matched (two moved by the refresh unit's rewrite, and
+the counter's default arm, which the register bench now reaches), which have since been moved or removed, so the
+figures above count the refresh unit's unreachable default arm (line 112) as uncovered. The remaining holes are the
+ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the saturation of the
+accounting sums and the refresh owed counts, two ACTs to one rank in one cycle, a single-bank maintenance PRE on
+the second row lane, a phase counter at its top and WM_HIGH at or below WM_LOW.
+
+### Mutants
 
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
-`scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. A front-end or scheduler mutant needs
-a top-level simulator of its own. It is built with the Verilator flags and defines of `dv/test_runner.py` and
-compiled at -O0 through ccache, so a mutant recompiles only the generated files its line changes. The unchanged
-design is built the same way first, and every top-level killer must pass on it, because a killer that failed there
-would count every mutant as killed. A build error or a wall-clock time-out fails the run and is never a kill.
+`scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. Unit benches and top-level simulators
+are built at -O0 through ccache, with the Verilator flags and defines of their runners, and every killer, unit and
+top-level, must first pass on the unchanged design. A mutant's cocotb run stops at its first failed test. A mutant
+counts as killed only when its results show a failed check: a testbench assert or model mismatch, a cocotb or APB
+PREADY watchdog, the APB host's PSLVERR check or a bound assertion. A build error, a missing file, a testbench crash
+or a wall-clock time-out fails the run and is never a kill. After RTL edits, `make relocate` moves each row to the
+line where its text now stands when that text appears exactly once in its file, and replaces a row whose line is
+gone with one row of the same class drawn in its unit. `make mutants` fails on a row whose text is neither at its
+line nor unique in its file.
 
 The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved equivalent and one is waived:
 
@@ -160,12 +235,10 @@ The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved 
 - M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the order only on an exact tie
   at that value, so no port-level test can see it.
 
-The front-end and scheduler rows are killed by short directed tests in `dv/tests/test_kill.py` whose watchdogs are
-a few hundred cycles, so a mutant that stops traffic fails quickly. The observability and scrub rows are killed by
-top-level tests of the error log, the counters and patrol scrub. Four rows whose lines were rewritten left the
-table and four rows were drawn in their units in their place, nine rows were drawn for the accounting, tracker and
-observability units, and two for the scrub unit. Rows whose lines only moved keep their text with the new line
-number.
+In this release four rows whose lines were rewritten (M26 and M28 in the register crossing, M45 and M46 in the scrub
+pick) left the table, and M47 to M50 were drawn in their units in their place. Every row was run against this release by `make mutants`.
+
+### Synthesis
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
@@ -176,24 +249,31 @@ worst path, the report gives the worst path into the registers of each pipeline 
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_read_queue` | this release, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
-| `qdc_write_queue` | this release, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
-| `qdc_scheduler` | this release, before patrol scrub | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| `qdc_timing_checker` | this release | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
-| `qdc_part_acct` | this release, before patrol scrub | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
-| `qdc_refresh` | this release | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
-| `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
-| `qdc_axi_frontend` | this release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 | |
-| `qdc_rh_tracker` | this release | 18,081 | 16 | +1,707 | 13 | |
-| `qdc_phy_if` | previous release | 5,920 | 0 | +1,825 | 1 | |
-| `qdc_regs` | previous release | 7,811 | 0 | +2,129 | 8 | |
+| `qdc_read_queue` | previous release, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
+| `qdc_write_queue` | previous release, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
+| `qdc_scheduler` | previous release, before patrol scrub | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_timing_checker` | previous release | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
+| `qdc_part_acct` | previous release, before patrol scrub | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_refresh` | previous release | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
+| `qdc_ecc_enc` | previous release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | previous release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_axi_frontend` | previous release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 | |
+| `qdc_rh_tracker` | previous release | 18,081 | 16 | +1,707 | 13 | |
+| `qdc_phy_if` | release before the previous | 5,920 | 0 | +1,825 | 1 | |
 
-The first eight rows were run with the hierarchy kept and the last four flattened. Patrol scrub changed the queues,
-the scheduler and the accounting unit's charge rule after their runs, and the scrub unit itself, the read-latency
-stamps and the split register file have not been synthesized. The stages of the design review
-(DR-10 and DR-11) measure as below. Each figure is the worst setup slack into the stage's registers from the
-`STAGE` line of the unit's run, and "from flops" is the worst path that starts at a register of the unit.
+| `qdc_scrub` | previous release | 1,150 | 0 | +1,838 | 1 | `phy_fatal_i` to `scrub_rq_valid_o` |
+| `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
+| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | previous release | 8,626 | 0 | +1,957 | 24 | `apb_regs_addr_o` to `part_staged_q`, across the crossing |
+
+The first eight rows were run with the hierarchy kept, the next four flattened and the last three with the
+hierarchy kept. This release changed the queues (scrub requester, fill withdrawal), the scheduler (counting in
+picks, auto-precharge in S2, the lag hold, the lock copy), the timing checker (maintenance rules), the accounting
+unit (lag hold), the refresh unit (overlapping sequences), the front end (ENABLE drain) and the register crossing
+(phase bit) after the runs above, and none of them has been synthesized again. The `qdc_regs` path crosses from
+the APB side to the core under the one-period crossing exception of the constraints. The stages of the design
+review (DR-10 and DR-11) measured as below on the previous release. Each figure is the worst setup slack into the
+stage's registers from the `STAGE` line of the unit's run, and "from flops" is the worst path that starts at a
+register of the unit.
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
@@ -210,107 +290,138 @@ stamps and the split register file have not been synthesized. The stages of the 
 | ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
 | ECC decoder, correction stage | `make synth TOP=qdc_ecc_dec` | +2,145 | 16 | `syndrome1_s1_q` to `dec_data_q` |
 
-The whole design (`make synth`) does not finish within an hour on this machine. Flattened, ABC ran for over two and
-a half hours on about 718,000 gates without finishing. With the hierarchy kept, Yosys finished this release's RTL
-before patrol scrub, the read-latency maximum and the register-file split in 2 hours 25 minutes (8,225 s of CPU) at
-872,450 cells, 32 of them macros, and 112,645 square microns. It took six minutes for the coarse passes, 70 minutes
-to map every module alphabetically ahead of the timing checker, 57 minutes of ABC on the timing checker's own logic
-(about 82,000 gates with the 64 bank machines flattened into it) and about 20 minutes on the write queue's own
-logic. At the slow corner the whole design meets 325 MHz with a worst setup slack of +583 ps at no failing endpoint,
-on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. The stage figures above
-come from the unit runs, whose ports carry 20% of the cycle on each side.
+The whole design (`make synth`) of the previous release, before patrol scrub, the read-latency maximum and the
+register-file split, finished with the hierarchy kept in 2 hours 25 minutes (8,225 s of CPU) at 872,450 cells, 32 of
+them macros, and 112,645 square microns. At the slow corner it met 325 MHz with a worst setup slack of +583 ps at no
+failing endpoint, on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. A run of
+the design as it stood at the start of this release was started and had not finished after about four hours, three
+of them in ABC on the timing checker's own logic while the machine was shared with other builds, so the whole
+design of this release has no synthesis figure.
 
 Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
 but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
 the bank machines stay flattened.
 
+### Layout and gate level
+
+Layout runs outside CI. `make pnr` lays out one unit per run with the stock OpenROAD flow on ASAP7 from
+`syn/config.mk` and `syn/constraints.sdc`, timed at the WC and BC corners with separate minimum and maximum delays
+on every port, and `make pnr-summary` prints each run's cells, macros, area, worst setup and hold slack at each
+corner, routed nets and DRC count. It fails on a missing report or section, an unparsed line, an unrouted net, a
+DRC violation or negative slack. A run must stay near 40,000 cells, so the runs use the reduced sizes that
+`QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). The
+full sizes stay the default. Even reduced, the scheduler is 72,229 cells, and the timing checker (93,680) and the
+accounting unit (65,798) do not shrink with the queue depths, so `make pnr` lays out the scheduler's select, pick
+and bank units and the timing checker's bank machines and rank and bus timers instead.
+
+| run | RTL | cells | macros | area (um^2) | setup WC / BC (ps) | hold WC / BC (ps) | nets routed | DRC | run time |
+|---|---|---|---|---|---|---|---|---|---|
+| `qdc_bank_machine`, `make pnr` | start of this release | 836 | 0 | 90.9 | +1,343 / +1,619 | +74 / +38 | 955 of 955 | 0 | 51 min |
+
+Only this run finished. The runs of the read queue (14,356 cells, +1,081 ps after global route with 977 slew
+violations), the read-queue `qdc_sched_select` (23,197 cells, +1,516 ps at clock-tree synthesis), `qdc_sched_pick`
+(5,126 cells, +949 ps after global route), the write queue (33,581 cells and 8 macros, stopped in placement) and a
+rank timer (9,600 cells, stopped at clock-tree synthesis) were stopped before detailed routing finished, and the
+other units were not started.
+
+`make gate` synthesizes the reduced top level and runs `test_random_mix` with the scoreboard on the reduced RTL
+(Verilator) and on the netlist (Icarus with the ASAP7 cell models read from the flow's platform), and a reset test
+that fails on any X or Z on a control output for 200 cycles after reset from X. The reduced RTL passes its test.
+The reduced top-level synthesis did not finish within two hours on a shared machine, so neither netlist test has run.
+
 ## Known issues
 
 Targets:
 
-- The fairness target is missed (figures above). Two attempts were made. The second held partitions far ahead in
-  virtual time from ACTs and PREs, which brought every share within about 1% of total DRAM time, but it hung
-  `test_random_mix` and `test_throughput_read_write` and was taken out. Ordering by virtual time alone cannot give
-  weighted shares when most requests are row misses and each partition is limited by its queue entries.
-- The isolation target is missed in same-bank refresh mode, 98 cycles against 83.
-- `test_floor`: a 50% floor on reads of one row reaches 9,776 of the 9,856 DRAM clocks the rule promises in some
-  windows. A refresh near a window's end blocks the bank for longer than the partition can recover.
-- The whole-design synthesis takes about two and a half hours, not one. ABC maps the timing checker's own logic in
-  about an hour and the write queue's in about 20 minutes. The stage slacks of DR-10 and DR-11 come from the unit
-  runs of the scheduler and the timing checker.
-- The scheduler maps to about 319,000 cells, about 130,000 of them in each of the two S1a units
-  (`qdc_sched_select`), and S1b from the scheduler's ports has the least slack of any unit (+379 ps at a logic
-  depth of 45).
-- Many paths that meet timing are well past the budget of about 18 gate levels a cycle (S1b 45 to 47, S2 38, the
-  whole design 40, the accounting unit and the write queue 30, fanout buffers included). Every synthesis figure is
-  before placement, with ideal clocks and no wire load, so placement may take the S1b margin.
+- The fairness target is missed by the weight-1 partition (figures above). This release holds a partition that runs
+  more than ACCT_LAG ahead of the smallest virtual time among contending partitions, which brought the other three
+  partitions within 5% in both tests and both spans, after three attempts at the hold (ACTs alone, ACTs and PREs at
+  LAG 32, PREs stopped at half the ACT limit) and the reset LAG of 512. The accounting unit's own charges over 8,000
+  cycles give exactly 0.400, 0.300, 0.200 and 0.100. The test's trace model charges a PRE to the partition of the
+  next ACT on its bank, or to nobody if that ACT comes more than 32 cycles later, where the specification charges it
+  to the request whose row miss forced it, and the difference falls on the weight-1 partition. The model has not
+  been brought to the specification's rule.
+- The isolation target is missed in same-bank refresh mode, 84 cycles against 83.5. Refresh sequences now overlap
+  and hold a bank set only for its precharge and refresh, which took the figure from 98 to 91 with the old victim
+  configuration, and the victim's floor now covers its own demand. Of the six reads above the 99th percentile, one
+  waited on a refresh or RFM of its bank and six waited through a write batch, in which another partition's write
+  miss closed the row opened for them. The lag hold alone raised the figure from 98 to 113 with the old victim floor
+  of 15%, because weight becomes a rate limit for a partition whose floor does not cover its demand.
+- `test_floor`: a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in
+  its first window, and its floor in the second.
+- The whole design of this release has not been synthesized (see the synthesis section). The previous release took
+  about two and a half hours, an hour of it in ABC on the timing checker's own logic.
+- Every unit that this release changed (queues, scheduler, timing checker, accounting unit, refresh unit, front end,
+  register crossing) has no synthesis figure on its current RTL. The scheduler mapped to about 319,000 cells with
+  S1b at +379 ps and logic depth 45, and this release adds an auto-precharge multiplexer (64 to 1) after the S1b
+  flops into S2, the lag-hold mask in S1a and a registered maintenance view in the timing checker.
+- Many paths that met timing were well past the budget of about 18 gate levels a cycle (S1b 45 to 47, S2 38, the
+  whole design 40, the accounting unit and the write queue 30, fanout buffers included), and every synthesis figure
+  is before placement.
+- Layout (`make pnr`) has finished only the bank machine. S1b and S2 have not been timed with wires, and the
+  scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
+- The netlist half of `make gate` (the top-level test on the netlist and the reset test from X) has not run, because
+  the reduced top-level synthesis did not finish.
+- Random 2:1 read-to-write throughput fell from 74.6% to 65.6%, and random reads from 81.2% to 80.5%, both above
+  their targets. Exact write batches (24 WRs where they ran 27 to 28) turn the bus around more often, and the lag
+  hold took each of them to about 72.5% alone. Their combination has not been studied.
 
 Design:
 
-- A locked write entry whose WR pick was dropped and whose partition is then capped is not picked again before the
-  window ends, and a read waiting on its successor forces write mode until then (third review, TR-2).
-- A commit with FLOOR_PCT above CEIL_PCT is not refused (TR-8, second half).
-- `test_hit_streak_cap_urgent`: 8 hits go to the reopened row per opening with HIT_CAP 6, because column picks already
-  in the pipeline still issue.
-- `test_write_batches` and `test_min_write_batch`: write batches run three to four WRs past their end.
-- `test_auto_precharge`: the last of two reads of one row goes without auto-precharge, and the idle timeout closes
-  the row.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
-  earlier in the order.
-- A fill request is not withdrawn once the read queue has taken it, so up to four fills (three while a scrub read
-  waits) of a capped or ACT-limited partition keep their read indexes until the cap lifts, and a read waiting on
-  such a partition's partial entry waits as long. A fill is also not withdrawn when later writes fill the entry's mask first, so one DRAM read is wasted.
-- Timing checker (`dv/unit/timing` known issues): a maintenance command waits one cycle after any command of its
-  rank; REFab and RFMab wait for ACT + tRC of every bank rather than tRP after its precharge; a PRE requested on the
-  maintenance port goes out on lane 3. The refresh unit never sends PRE there.
-- The refresh unit runs one refresh or RFM sequence at a time, waits three cycles before each and always sends PREab
-  or PREsb, even to closed banks. It blocks a whole rank after eight busy cycles in a row because of the timing
-  checker's one-cycle hold above.
-- The ready outputs stay high for one cycle after CTRL.ENABLE is cleared in the core. Clearing ENABLE under traffic
-  is not supported.
+  earlier in the order. An exact rule needs a bank by partition hit summary per queue, estimated at 40,000 to 60,000
+  cells each.
+- `test_min_write_batch`: with MIN_WR_BATCH 4 the test's traffic fills the write side, reads stall behind held
+  writes at the mesh, and batches that start with no read waiting run 15 to 17 WRs until an urgent read arrives.
+  The specification allows such batches, and the test counts them as batches entered with an urgent read waiting.
+  The test has not been changed.
+- A column pick that S2 dropped still counts in the hit streak, so a streak can end one column command early.
+- Findings of the lag hold's review not fixed (rows LR-3, LR-6, LR-9, LR-10 in part and LR-11 of the design review):
+  a partition at the smallest virtual time that is limited by its own bank timing holds the others to its pace, a
+  partition whose requests are all row hits is never held, partial writes and forced write mode let a held
+  partition open rows, and a capped partition's fill can hold another partition's read until the window ends.
+- A host write that arrives while the scrub write-back's WR has been picked and dropped by S2 waits for that WR at
+  scrub priority, and so do reads of the line behind it. No test forces that drop.
+- Under a steady stream of hits to its bank, a PRE of the scrub requester waits for a gap. Scrub RDs go only in read
+  mode and count in the read-phase RD count of the write-batch rule.
 - The per-partition counters share one high-half snapshot, so reading another counter's low half between the two
   halves of one counter breaks its consistency. Events within two cycles of a counter clear may be lost.
 - The maximum read latency depends on two front-end timings (allocation exactly one cycle after the take, and no AR
   accepted while one is held). Both are asserted, but a front-end change that breaks them gives wrong latencies.
-- The scrub write-back in write-queue entry 63 is scheduled as a write of partition 0. While partition 0 is capped
-  or ACT-limited it requests no fill and gets no WR, and a host read of that line waits with it. The refresh unit
-  also counts a waiting scrub read as queued work on its bank, and as an urgent read while partition 0 is urgent.
-- A scrub read is left out of the scheduler's row-hit summaries, so the idle timeout or another read's
-  auto-precharge can close its row before its RD, and under a steady stream of hits to its bank its PRE waits for
-  a gap. Scrub RDs go only in read mode and count in the read-phase RD count of the write-batch rule. The scrub
-  column pick uses the previous cycle's candidates, so it can miss a cycle whose only candidate was already picked.
-- After enable or a write batch, a batch at WM_HIGH starts only after a read phase of WM_HIGH - WM_LOW RDs. The
-  Scheduling section of the specification does not give this rule.
 
 Verification:
 
-- The error-log counts are not driven to saturation (65,535) at the top level, and a decoder result in the cycle
-  of an ECC_LOG_CLEAR cannot be aimed at from the ports. `dv/qdc_tb/ecc_checks.py` reaches into private methods of
-  the device model.
+- `make ci` time: a clean `.ci/run` has not been timed on this release (see Running the checks), and
+  on two cores only the steps up to the coverage report were timed, on a loaded machine.
+- Two formal properties are undecided and listed as known issues of `make formal`: the read queue's release exactly
+  once (its induction fails since fill withdrawal became a release) and the write-batch bound of `qdc_sched_drain`
+  (its wrapper's count invariant was written before batches counted picked WRs). The write-queue properties are
+  bounded at depth 12, which cannot fill the 64-entry queue. The properties listed at the end of the formal section
+  are not proved.
+- The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
+  is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
+  it equivalent, because the two tables hold different rows.
+- No top-level run takes a counter past bit 31. The cheapest, DRAM_TIME at costs of 255, needs about 16.6 million
+  cycles, about ten hours at this design's simulation speed. The high-half latch and the wrap at 2^48 are tested
+  only in the register unit testbench.
+- `test_max_read_latency_saturates` and `test_ecc_ce_count_saturates` each simulate 66,000 to 72,000 cycles.
+- A decoder result in the cycle of an ECC_LOG_CLEAR cannot be aimed at from the ports.
+- `test_progress_dropped_write_pick_then_capped` passes, but the ports cannot show that a dropped WR pick lands just
+  before the cap, so TR-2 has no test that is known to reach it.
 - The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name.
-- The tracker's tie-break among equal counts and its rule that empty entries match no row cannot be seen at its
-  port, so faults there survive every test.
-- A clean CI run takes 28.5 minutes, within the half hour of the requirements but past the aim of about 20 minutes
-  set when the front-end and scheduler mutants joined. One attempt was made (top-level mutants at -O0 through
-  ccache, four at a time, with short directed killers). The unit rows of the timing checker take the longest.
-- A unit-level mutant counts as killed on any failing exit of its test, with no check that a testbench check or
-  assertion caused it. Top-level mutants must show such a failure.
-- The top-level build passes `-MAKEFLAGS OPT_SLOW=-O0`, which has no effect because cocotb runs make itself, and
-  `--build-jobs` set to the machine's core count, which also sets how Verilator groups the generated C++.
-- The top-level tests see only zero high halves of the counters, because no run takes a counter past bit 31. The
-  high-half latch across counters and the wrap at 2^48 are tested only in the register unit testbench.
 - DRAM_TIME is tested with one partition per bank only, so a PRE forced on another partition's open row is not
   covered. CAPPED is checked within 4 cycles per window, and the counts after a clear under traffic within a
-  4-cycle margin. `test_max_read_latency_saturates` simulates 65,700 cycles and takes about three minutes.
+  4-cycle margin.
 - The scrub interval is checked loosely (consecutive scrub reads more than INTERVAL and at most INTERVAL + 200
   cycles apart), the lowest priority of scrub is not checked at the ports, and a SCRUB_POS move allows up to two
   reads of the old walk, because the cycle in which the write lands in the core cannot be seen.
-- Line coverage counts procedural blocks only, so the 606 continuous assignments are outside the figure, and
-  there is no condition or expression coverage. Three coverage waivers hide arms that Verilator does not measure
-  (arms of a function that end in `return`), not unreachable code. Coverage is merged per module, so one of the 64
-  bank machines reaching a line counts for all of them. The ECC and PHY and register unit benches are not built
-  with coverage.
-- The ordering models leave out the fatal PHY error, so the write-side drain after it is shown only by tests.
+- Line coverage counts procedural blocks only, so continuous assignments are outside the figure, and there is no
+  condition or expression coverage. Three coverage waivers hide arms that Verilator does not measure (arms of a
+  function that end in `return`), not unreachable code. Coverage is merged per module, so one of the 64 bank
+  machines reaching a line counts for all of them.
+- The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
+  entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
-- The non-mesh path of the top-level environment can present a request against a ready bit one cycle old. The
-  partition tests use the mesh model, which does not.
+- The top-level build passes `-MAKEFLAGS OPT_SLOW=-O0`, which has no effect because cocotb runs make itself.
+- `make mutants` builds unit benches at -O0, so the register suite's base run and M29, whose killer runs the whole
+  register suite before the RAM test that kills it, take the longest.
