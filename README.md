@@ -202,17 +202,18 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.6% (3,376 of 3,388) |
+| RTL lines, after waivers | 90% | 99.7% (3,376 of 3,387) |
 | RTL branches, after waivers | 90% | 99.2% (971 of 979) |
 | cover properties of the checkers | every one | 34 of 34 |
 | test-plan entries run | every one | 76 of 76 |
 
 That run failed the target on three waivers that no longer matched (two moved by the refresh unit's rewrite, and
-the counter's default arm, which the register bench now reaches), which have since been moved or removed, so the
-figures above count the refresh unit's unreachable default arm (line 112) as uncovered. The remaining holes are the
-ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the saturation of the
-accounting sums and the refresh owed counts, two ACTs to one rank in one cycle, a single-bank maintenance PRE on
-the second row lane, a phase counter at its top and WM_HIGH at or below WM_LOW.
+the counter's default arm, which the register bench now reaches). With the waivers moved or removed, the report was
+run again on the same coverage files and passes with the figures above. The timing-checker bench failed early in
+that run (fixed since), so its share of the figures comes from short runs. The remaining holes are the ROW_BITS
+clamp of the address map and of the scrub unit, the scrub unit's default state arm, the saturation of the
+accounting sums and the refresh owed counts, two ACTs to one rank in one cycle, a single-bank maintenance PRE on the
+second row lane, a phase counter at its top and WM_HIGH at or below WM_LOW.
 
 ### Mutants
 
