@@ -291,13 +291,14 @@ register of the unit.
 | ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
 | ECC decoder, correction stage | `make synth TOP=qdc_ecc_dec` | +2,145 | 16 | `syndrome1_s1_q` to `dec_data_q` |
 
-The whole design (`make synth`) of the previous release, before patrol scrub, the read-latency maximum and the
-register-file split, finished with the hierarchy kept in 2 hours 25 minutes (8,225 s of CPU) at 872,450 cells, 32 of
-them macros, and 112,645 square microns. At the slow corner it met 325 MHz with a worst setup slack of +583 ps at no
-failing endpoint, on a path of logic depth 40 from the `phy_ready` port to the timing checker's bank state. A run of
-the design as it stood at the start of this release was started and had not finished after about four hours, three
-of them in ABC on the timing checker's own logic while the machine was shared with other builds, so the whole
-design of this release has no synthesis figure.
+The whole design (`make synth`) of the previous release, with patrol scrub, the read-latency maximum and the split
+register file (RTL at the start of this release), finished with the hierarchy kept in 3 hours 22 minutes (8,205 s of
+CPU, on a machine shared with other builds) at 878,799 cells, 32 of them macros, and 114,142 square microns. At the
+slow corner it met 325 MHz with a worst setup slack of +617 ps at no failing endpoint, on a path of logic depth 41
+from the `phy_ready` port to the timing checker's bank state. Its `STAGE` lines give S1a +1,394 ps (depth 31), S1b
++702 ps (depth 48, from the write queue's scheduler entries to the scheduler's row pick), S2 +617 ps (depth 41) and
+the accounting order +2,265 ps (depth 13). The whole design of this release, with the changes listed above, has not
+been synthesized.
 
 Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
 but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
@@ -351,7 +352,7 @@ Targets:
 - `test_floor`: a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in
   its first window, and its floor in the second.
 - The whole design of this release has not been synthesized (see the synthesis section). The previous release took
-  about two and a half hours, an hour of it in ABC on the timing checker's own logic.
+  3 hours 22 minutes on a shared machine, most of it in ABC on the timing checker's own logic.
 - Every unit that this release changed (queues, scheduler, timing checker, accounting unit, refresh unit, front end,
   register crossing) has no synthesis figure on its current RTL. The scheduler mapped to about 319,000 cells with
   S1b at +379 ps and logic depth 45, and this release adds an auto-precharge multiplexer (64 to 1) after the S1b
