@@ -304,3 +304,128 @@ We also checked the cases the review found safe. A partition at the lowest virtu
 read mode does not contend and is raised to Vmin, and a read that waits on a fill or an older write of its line
 drops out of the contending set while the commands it needs are exempt. Lowering LAG at a boundary only holds the
 partitions between the two limits until Vmin catches up.
+
+Review of the row-miss grant
+----------------------------
+
+This review worked the proposed row-miss grant through the Scheduling, Partition accounting, Refresh and row hammer
+and Patrol scrub sections and the requirements' targets, at the reset timings and costs. The change was reviewed
+against the requirements and the specification only. The rule has three parts. A PRE issued for a request's row
+miss reserves the bank's next ACT for that request (the reservation). A row opened by an ACT is not closed by
+another request's PRE or by the idle timeout before a column command of that row issues, except for a refresh or
+RFM deadline and for forced write mode with no other way to drain (the protection). The PRE is charged to the
+request whose row it opened for. A reservation and a protection together make a grant. The tests named below are
+planned and not yet written.
+
+====== ======================================================= ======== ==================================================== ==========================================
+id     failing case                                            severity fix                                                  covered by
+====== ======================================================= ======== ==================================================== ==========================================
+RM-1   The PRE's own charge caps its partition, or the         high     The reservation is released when its partition       top: ``test_rowmiss_capped_after_precharge``
+       partition reaches its ACT limit, before the reserved             becomes capped or ACT-limited. The ACT itself stays  (planned)
+       ACT. No release applies, so the bank stays reserved to           under the cap and the limit, because the row would
+       the end of the window or ACT window, and through the             then wait for a column command that the cap also
+       lag hold other partitions' row misses stop as well.              stops.
+RM-2   The ACT's charge caps its partition before the RD, or   high     The protection ends on the same events as the        top: ``test_rowmiss_capped_after_activate``
+       the scrub fill that opened the row is withdrawn for a            reservation, and while its request cannot be picked. (planned)
+       capped partition's write. The protection keeps the row
+       open for a column command that never comes, until the
+       bank's refresh deadline.
+RM-3   A read holds a reservation when write mode is forced    high     The direction changes only after the reserved ACTs   top: ``test_rowmiss_forced_write_on_reserved_bank``
+       for a write to the same bank. The read's ACT waits for           and protected column commands of the old direction   (planned)
+       read mode and the write's ACT for the reservation.               have issued, which the timing rules bound by tRP +
+       Reads of every partition stall until the bank's                  tRCD. A grant whose request cannot issue in that
+       refresh.                                                         time is released.
+RM-4   The forced-mode exception applies only when no other    high     In forced write mode the older entry that a forcing  top: ``test_rowmiss_forced_write_beside_write_stream``
+       write can drain. A write stream to other banks keeps             read waits on may close a protected row at once,     (planned)
+       the write that the forcing read waits on off the                 whatever other writes can drain.
+       protected row, and reads stall until the bank's refresh
+       deadline.
+RM-5   A write's grant outlives its batch. The urgent read     medium   As RM-3. A batch ends only once its writes' grants   top: ``test_rowmiss_write_grant_at_batch_end``
+       that ended the batch, and reads of the write's own row,          have issued or been released.                        (planned)
+       wait for the next batch, about 70 to 125 cycles against
+       an idle read of about 25.
+RM-6   The exception names a refresh or RFM deadline, and an   high     The PREab and PREsb of every refresh and RFM are     top: ``test_rowmiss_rfm_on_fresh_row``,
+       RFM has none. The ACT that brings a row to RH_THRESHOLD          never held by the protection, due or not.            ``test_rowmiss_refresh_on_scrub_row``
+       opens it for a RD that the pending bit then masks, and                                                                (planned)
+       the PREsb of the RFM waits for that RD. The bank set
+       hangs.
+RM-7   Scrub takes grants it cannot complete at the lowest     high     Scrub requests make no reservation and their rows    top: ``test_rowmiss_scrub_no_grant``
+       priority. Under saturating traffic its ACT or RD never           are not protected. Their commands are charged to no  (planned)
+       goes, and the bank stays closed to every partition               partition, so the grant protects no share.
+       until its refresh.
+RM-8   A dropped pick counts toward HIT_CAP. At HIT_CAP 1 one  high     The column command of the request that the row was   top: ``test_rowmiss_hit_cap_dropped_first_column``
+       dropped RD closes the new row to column commands before          opened for is exempt from the HIT_CAP mask.          (planned)
+       any has issued, and the protection refuses the older
+       request's PRE. The bank freezes until its refresh.
+RM-9   The reserved ACT and the protected column command are   medium   Reserved ACTs go ahead of other ACTs, and protected  top: ``test_rowmiss_urgent_behind_reservation``
+       ordered in their partition's place. An urgent read               column commands ahead of other column commands. The  (planned)
+       behind a non-urgent grant waits on other partitions'             specification states the bound from tRP, tRCD,
+       traffic, at least 256 cycles in the worked case, so no           tRRD_S and tFAW, and the checker asserts it.
+       progress bound can be stated.
+RM-10  The PRE is charged when it issues, but after a release  low      The PRE is charged at issue to the request it was    top: ``test_rowmiss_charge_with_release``
+       its row goes to another request, so the charge rule              issued for. The ENABLE-clear and refresh releases    (planned)
+       cannot hold. The releases at CTRL.ENABLE clear and at a          are dropped.
+       refresh hand a paid PRE to another partition although
+       no request leaves.
+====== ======================================================= ======== ==================================================== ==========================================
+
+Worked cases for the rows that need more room:
+
+- RM-1. P1 (weight 1) reads bank B row X while row Y is open. Its PRE issues in cycle n, and the PRE_COST charge
+  takes its usage to CEIL_PCT, so it gets no ACT until the window ends (20,000 cycles at reset). P2 reads only
+  bank B, row Z. Its read waits on the reservation, P2 stays contending and falls to Vmin, and every partition
+  more than LAG ahead of it gets no ACT or PRE for the rest of the window. An ACT limit reached through P1's ACTs
+  on other banks during tRP gives the same up to the end of the ACT window.
+- RM-2. As RM-1, but the ACT issues and its ACT_COST charge caps P1. R1's RD never issues, and P2 waits until the
+  refresh of bank B falls due at its budget, up to (POSTPONE_MAX + 1) x tREFI, about 6,300 cycles at reset. The
+  same happens when the fill of entry 63 has opened row X and a partial write of a capped partition drops entry
+  63. That fill is withdrawn and the capped write requests none, so nothing targets row X.
+- RM-3. R1 (P1) has its PRE on bank B in read mode. A read R3 then arrives that waits on W3, whose older entry W2
+  of the line is to bank B row Y and has not sent its WR, so write mode is forced. R1 is a host read and its ACT
+  waits for read mode, while W2 needs the bank's next ACT, which is R1's. Forced write mode lasts while W2 is
+  unsent (as in TR-2), and only a refresh of the bank releases the reservation.
+- RM-4. R1's PRE and ACT of row X have issued in read mode, and write mode is forced as in RM-3 before its RD.
+  P4 posts one write a cycle to banks C to H. Some write can always drain, so W2 never closes row X, and R1's RD
+  needs read mode. Every read waits for the refresh deadline of bank B.
+- RM-5. W1 (P3) has its PRE on bank B in write mode. After MIN_WR_BATCH WRs, an urgent read R4 of P2 to bank B row
+  Z ends the batch. W1's ACT waits for write mode and R4 for W1's reservation. While P5 reads other banks, the next
+  batch starts after 24 RDs at WM_HIGH, or 80 below it. R4 then also waits for W1's ACT and WR, write recovery
+  (CWL + 8 + tWR, 126 clocks), tRP and tRCD. A read of W1's own row waits as well, because the reservation names
+  an entry and not a row. If W1's ACT issued before the batch ended, the protection holds row Y open through the
+  read phase with the same effect.
+- RM-6. RH_THRESHOLD is 2, and row X of bank B has had one ACT since the last mitigation. R1's ACT of row X at slot
+  7 of cycle n brings the count to 2. The RD, tRCD later, falls in cycle n + 6, when the bank already takes no
+  column command. The RFMsb needs a PREsb, which would close row X before its first column command. In the second
+  case a scrub read opens row X, and an owed refresh of the set starts because no host request is queued for it.
+  The refresh stops the scrub RD and cannot close row X before its budget, so host requests to the set wait up to
+  POSTPONE_MAX x tREFI.
+- RM-7. Scrub's PRE goes in a cycle with no partition row command and reserves bank B for the scrub read S (row
+  X). P1 then reads bank B row Z and other banks. S's ACT waits for a cycle in which no partition has a row command,
+  which saturating traffic never gives, and P1's read of bank B waits on S. If P1's blocked read counts as a row
+  command, the two wait on each other with no other traffic at all. After S's ACT, its RD waits in the same way
+  while the protection holds row X.
+- RM-8. HIT_CAP is 1. R5 (P2, bank B row Y) is older and waits. P1 is ahead in the partition order, so R1's PRE
+  and ACT of row X issue. R1's RD is picked in cycle n and S2 drops it (a slot past 7, or ``phy_ready`` low). The
+  dropped pick ends the streak, so bank B takes no column command until it is precharged, and the only PRE is
+  R5's, which the protection refuses. At HIT_CAP 16, ``phy_ready`` low for 16 cycles after the ACT does the same.
+- RM-9. P1 (weight 1) is held, more than LAG x 4096 ahead of Vmin, and row X of bank B is open for its R1. P3
+  (weight 4, near Vmin) reads open rows of other banks at one RD a cycle and wins the column lane until its virtual
+  time reaches P1's, at least 512 x 4096 / (8 x 1024) = 256 cycles. The urgent P2's read of bank B row Z waits
+  throughout, because the protection refuses its PRE. The reserved ACT meets the same order on the row lanes,
+  where urgent ACTs to other banks win. With reserved ACTs first, at most 32 reservations per rank and one ACT per
+  cycle per rank (tRRD_S 8 and tFAW 32 at reset), a reserved ACT issues within about tRP plus 32 cycles of its
+  PRE, outside refresh and RFM.
+- RM-10. P1's PRE on bank B is charged PRE_COST at issue. The set's REFsb falls due and releases the reservation,
+  and after tRFCsb P2, at a lower virtual time, activates row Z. P1 has paid for P2's row miss, the case the rule
+  was written to remove. Charging the PRE to P2 instead would move the charge to P2's ACT, possibly past a cap or
+  into the next window, beyond the ceiling bound of Partition accounting. Clearing CTRL.ENABLE leaves every
+  accepted request to complete, so its release only does the same.
+
+We also checked the cases the review found safe. A partition that the lag hold stops after its PRE still gets its
+ACT and its column command, and a request at Vmin that waits on another partition's grant waits only on commands
+that the hold never stops. A partition that becomes ACT-limited after its ACT still sends its column command,
+because commands to rows it has open still issue. In auto-precharge mode the bank closes with the auto-precharge
+of the last RD or WR to its row, so no PRE reserves it. A read that waits on a write entry has no DRAM command and
+takes no grant. When every queued write in forced write mode goes to a bank whose open row waits for a read's RD,
+the stated exception lets the write close the row. A fatal PHY error issues no further command, and a core reset
+clears the queues that the reservations name.
