@@ -157,8 +157,6 @@ KNOWN_ISSUES = {
         "in same-bank refresh mode the 10% reader's p99 read latency under load is 84 cycles against a bound of 83.5",
     "test_min_write_batch":
         "batches that start while no read waits run past MIN_WR_BATCH until a read arrives, and the test counts them",
-    "test_floor":
-        "a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in its first window",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -18,6 +18,8 @@ OUTPUT_LATENCY = 6
 BOUNDARY_SLACK = 3
 ORDER_HISTORY = 8  # cycles over which the model's order of a pair must hold before the design's is checked
 ORDER_MARGIN_CYCLES = 16  # virtual-time gap, in cycles of the largest charge, that pipeline timing cannot close
+OPEN_WAIT = 16  # cycles a row miss begun below the floor keeps its partition urgent without an ACT
+PICK_AGE = 6  # cycles before its PRE in which the floor rule must have held
 
 
 @dataclass
@@ -290,8 +292,14 @@ class AcctBench:
         return latencies
 
     def check_urgent(self):
-        """Urgent matches the floor rule wherever the rule held steady over the output latency."""
+        """Urgent matches the floor rule wherever the rule held steady over the output latency.
+
+        A sample in which a row miss begun below the floor may still keep the partition urgent is checked only
+        when the floor rule alone makes it urgent.
+        """
         checked = 0
+        self._acts = self.row_commands(CMD_ACT)
+        self._pres = {part: self.row_commands(CMD_PRE, part, charged_only=True) for part in range(NUM_PART)}
         for sample in self.samples:
             cycle = sample.cycle
             if cycle <= self.init_cycle + OUTPUT_LATENCY:
@@ -302,20 +310,10 @@ class AcctBench:
             history = self.samples[cycle - OUTPUT_LATENCY - self.samples[0].cycle: cycle - self.samples[0].cycle + 1]
             for part in range(NUM_PART):
                 rule = set()
-                # Usage and elapsed cycles may each be a cycle apart in the design's pipeline, and the window
-                # may start a cycle either side of the one after the pulse.
-                cfg = self.parts[part]
-                limit = cfg.ceil_pct * SLOTS * self.acct.window_len / 100
                 for past in history:
-                    for first in (start - 1, start, start + 1):
-                        for usage_skew in (-1, 0, 1):
-                            usage = self.usage(part, first, past.cycle + usage_skew)
-                            capped = cfg.ceil_pct < 100 and usage >= limit
-                            acts = self.act_count(part, self.act_window_start(past.cycle), past.cycle + usage_skew)
-                            act_limited = acts >= cfg.act_limit
-                            for elapsed_skew in (-1, 0, 1):
-                                elapsed = past.cycle + elapsed_skew - first + 1
-                                rule.add(is_urgent(usage, elapsed, past.backlogged[part], cfg, capped, act_limited))
+                    rule |= self._floor_rule(part, past)
+                if False in rule and self._opening(part, cycle, history):
+                    rule.add(True)
                 if len(rule) == 1:
                     checked += 1
                     expected = rule.pop()
@@ -324,6 +322,53 @@ class AcctBench:
                         f"{self.usage(part, start, cycle)} after {cycle - start + 1} cycles of the window at {start}, " \
                         f"backlog {[int(past.backlogged[part]) for past in history]}" + self._urgent_trace(part, start, cycle)
         return checked
+
+    def _floor_rule(self, part, past):
+        """Values the floor rule can take in a sample's cycle.
+
+        Usage and elapsed cycles may each be a cycle apart in the design's pipeline, and the window may start a
+        cycle either side of the one after the pulse.
+        """
+        rule = set()
+        start = self.window_start(past.cycle + 1)
+        cfg = self.parts[part]
+        limit = cfg.ceil_pct * SLOTS * self.acct.window_len / 100
+        for first in (start - 1, start, start + 1):
+            for usage_skew in (-1, 0, 1):
+                usage = self.usage(part, first, past.cycle + usage_skew)
+                capped = cfg.ceil_pct < 100 and usage >= limit
+                acts = self.act_count(part, self.act_window_start(past.cycle), past.cycle + usage_skew)
+                act_limited = acts >= cfg.act_limit
+                for elapsed_skew in (-1, 0, 1):
+                    elapsed = past.cycle + elapsed_skew - first + 1
+                    rule.add(is_urgent(usage, elapsed, past.backlogged[part], cfg, capped, act_limited))
+        return rule
+
+    def row_commands(self, cmd, part=None, charged_only=False):
+        """Cycles of the row-lane commands driven, all to one bank in this bench."""
+        return [cycle for cycle, lane, issue in self.issue_log if lane in (1, 2) and issue.cmd == cmd
+                and (part is None or issue.part == part) and (issue.charged or not charged_only)]
+
+    def _opening(self, part, cycle, history):
+        """Whether a row miss begun below the floor may keep the partition urgent in the sample's cycle.
+
+        A charged PRE issued within PICK_AGE cycles of a cycle in which the floor rule held keeps the partition
+        urgent until the next ACT to the bank, for at most OPEN_WAIT cycles.
+        """
+        if not any(past.backlogged[part] for past in history):
+            return False
+        acts = self._acts
+        pres = self._pres[part]
+        first_sample = self.samples[0].cycle
+        low = bisect_right(pres, cycle - OUTPUT_LATENCY - OPEN_WAIT - 3)
+        for pre in pres[low:bisect_right(pres, cycle)]:
+            act = acts[bisect_right(acts, pre)] if bisect_right(acts, pre) < len(acts) else None
+            if act is not None and act < cycle - OUTPUT_LATENCY:
+                continue
+            before = self.samples[max(0, pre - PICK_AGE - 2 - first_sample): pre - first_sample + 1]
+            if any(True in self._floor_rule(part, past) for past in before):
+                return True
+        return False
 
     def _urgent_trace(self, part, start, cycle):
         """Last samples as cycle:urgent/backlogged/usage/entitlement, for a failure message."""
