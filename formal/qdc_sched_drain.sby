@@ -3,7 +3,7 @@ drain_wrs_within_batch
 
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices

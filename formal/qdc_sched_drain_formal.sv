@@ -13,11 +13,14 @@ module qdc_sched_drain_formal
     input logic                urgent_read_s1a_i,
     input logic                write_pending_s1a_i,
     input logic                fill_pending_s1a_i,
+    input logic                rd_picked_i,
+    input logic                wr_picked_i,
     input logic                rd_issued_i,
     input logic                wr_issued_i
 );
 
   logic write_mode;
+  logic write_hold;
 
   qdc_sched_drain u_dut (
       .clk_i                    (clk_i),
@@ -32,20 +35,62 @@ module qdc_sched_drain_formal
       .urgent_read_s1a_i        (urgent_read_s1a_i),
       .write_pending_s1a_i      (write_pending_s1a_i),
       .fill_pending_s1a_i       (fill_pending_s1a_i),
+      .rd_picked_i              (rd_picked_i),
+      .wr_picked_i              (wr_picked_i),
       .rd_issued_i              (rd_issued_i),
       .wr_issued_i              (wr_issued_i),
-      .write_mode_o             (write_mode)
+      .write_mode_o             (write_mode),
+      .write_hold_o             (write_hold)
   );
 
   // RESET
   logic reset_seen_q = 1'b0;
+  logic checking;
 
   always_ff @(posedge clk_i) begin
     reset_seen_q <= 1'b1;
   end
 
+  assign checking = reset_seen_q && rst_ni;
+
   always_comb begin
     if (!reset_seen_q) assume (!rst_ni);
+  end
+
+  // PICK PIPELINE
+  // WR candidates are offered in S1a, picked in S1b, seen here in S2 and issued in S3.
+  logic wr_offered;
+  logic wr_offered_q;
+  logic wr_offered_q2;
+  logic rd_in_s3_q;
+  logic wr_in_s3_q;
+
+  assign wr_offered = write_mode && !write_hold;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_offered_q  <= 1'b0;
+      wr_offered_q2 <= 1'b0;
+      rd_in_s3_q    <= 1'b0;
+      wr_in_s3_q    <= 1'b0;
+    end else begin
+      wr_offered_q  <= wr_offered;
+      wr_offered_q2 <= wr_offered_q;
+      rd_in_s3_q    <= rd_picked_i;
+      wr_in_s3_q    <= wr_picked_i;
+    end
+  end
+
+  // SCHEDULER RULES
+  // One column pick per cycle, a WR pick only from candidates offered two cycles earlier, and
+  // an issue only for the pick of the cycle before.
+  always_comb begin
+    if (checking) begin
+      assume (!(rd_picked_i && wr_picked_i));
+      if (wr_picked_i) assume (wr_offered_q2);
+      if (wr_issued_i) assume (wr_in_s3_q);
+      if (rd_issued_i) assume (rd_in_s3_q);
+    end
   end
 
   // WRS WHILE A READ WAITS
@@ -80,12 +125,49 @@ module qdc_sched_drain_formal
     end
   end
 
+  // WATERMARK RULE
+  // The register file takes only legal watermarks: WM_HIGH from 1 to 63, WM_LOW below it and
+  // MIN_WR_BATCH at most WM_HIGH - WM_LOW.
+  always_comb begin
+    assume (wm_high_i >= QCOUNT_W'(1) && wm_high_i <= QCOUNT_W'(WQ_HOST));
+    assume (wm_low_i < wm_high_i);
+    assume (min_wr_batch_i <= wm_high_i - wm_low_i);
+  end
+
+  // BATCH COUNT AT THE WAIT START
+  // The WRs issued while a read waits, with the pick in S3, are the batch count less its
+  // value when the wait started. That value can be -1, when a WR picked in the cycle that
+  // entered write mode was not counted.
+  localparam int unsigned SIGNED_W = COUNT_W + 3;
+  localparam int unsigned QCOUNT_MAX = (1 << QCOUNT_W) - 1;
+
+  logic                       counting_q;
+  logic signed [SIGNED_W-1:0] base_now;
+  logic signed [SIGNED_W-1:0] base_q;
+  logic signed [SIGNED_W-1:0] batch_now;
+  logic signed [SIGNED_W-1:0] waited_now;
+
+  assign batch_now  = $signed(SIGNED_W'(u_dut.batch_count_q));
+  assign waited_now = $signed(SIGNED_W'(waited_wrs_q));
+  assign base_now   = counting_q ? base_q : batch_now - $signed(SIGNED_W'(wr_in_s3_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counting_q <= 1'b0;
+      base_q     <= '0;
+    end else begin
+      counting_q <= read_waits && !wm_written;
+      base_q     <= base_now;
+    end
+  end
+
   // PROPERTIES
-  // The count is part of the batch count, which the induction needs to know.
   always_ff @(posedge clk_i) begin
-    if (reset_seen_q && rst_ni) begin
-      drain_count_invariant : assert (!write_mode || u_dut.batch_count_q == '1
-                                      || waited_wrs_q <= COUNT_W'(u_dut.batch_count_q));
+    if (checking) begin
+      drain_count_invariant : assert (!counting_q || !write_mode
+                                      || (waited_now + $signed(SIGNED_W'(wr_in_s3_q)) + base_q
+                                          <= batch_now && base_q >= -$signed(SIGNED_W'(1))
+                                          && base_q <= $signed(SIGNED_W'(QCOUNT_MAX))));
       drain_wrs_within_batch : assert (!read_waits || wm_written
                                        || waited_wrs_q <= COUNT_W'(batch_limit));
     end
