@@ -135,6 +135,41 @@ module qdc_read_queue_formal
     end
   end
 
+  // PICK PIPELINE
+  localparam int unsigned PICK_LAG = 3;
+
+  logic [DEPTH-1:0] offered;
+  logic [DEPTH-1:0] offered_q  [PICK_LAG];  // [n]: offered n + 1 cycles ago
+  logic [DEPTH-1:0] rd_issued_q[PICK_LAG];  // [n]: RD issued n + 1 cycles ago
+  logic             fatal_seen_q;
+  logic [DEPTH-1:0] recent_rd;
+
+  assign recent_rd = rd_issued_q[0] | rd_issued_q[1] | rd_issued_q[2];
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      offered[entry] = rq_sched_entry[entry].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q    <= '{default: '0};
+      rd_issued_q  <= '{default: '0};
+      fatal_seen_q <= 1'b0;
+    end else begin
+      offered_q[0] <= offered;
+      for (int lag = 1; lag < PICK_LAG; lag++) begin
+        offered_q[lag] <= offered_q[lag-1];
+      end
+      rd_issued_q[0] <= release_rd;
+      for (int lag = 1; lag < PICK_LAG; lag++) begin
+        rd_issued_q[lag] <= rd_issued_q[lag-1];
+      end
+      fatal_seen_q   <= fatal_seen_q || phy_fatal_i;
+    end
+  end
+
   // PORT RULES
   always_comb begin
     if (checking) begin
@@ -150,10 +185,17 @@ module qdc_read_queue_formal
         assume (lookup_due_q[wq_rq_lookup_i.idx]);
       end
 
-      // The scheduler issues an RD only for an entry it is offered.
+      // An RD reaches tc_issue three cycles after S1a saw its entry offered, and never once
+      // the PHY error has gated the column lane. S1a and S1b step past an entry whose RD is in
+      // S2 or S3, so no second RD of an entry follows within three cycles. The error stays
+      // until reset.
       if (rd_issue) begin
-        assume (32'(tc_issue_i[LANE_COL].idx) < DEPTH
-                && rq_sched_entry[tc_issue_i[LANE_COL].idx].valid);
+        assume (32'(tc_issue_i[LANE_COL].idx) < DEPTH);
+        assume (offered_q[PICK_LAG-1][tc_issue_i[LANE_COL].idx] && !fatal_seen_q);
+        assume (!recent_rd[tc_issue_i[LANE_COL].idx]);
+      end
+      if (fatal_seen_q) begin
+        assume (phy_fatal_i);
       end
     end
   end
@@ -161,6 +203,8 @@ module qdc_read_queue_formal
   // INVARIANTS
   // Induction steps start from any state, so the ownership proofs carry the entry flags.
   logic state_ok;
+  logic hidden_ok;
+  logic offer_ok;
 
   always_comb begin
     state_ok = u_dut.valid_q == owned_q
@@ -169,7 +213,40 @@ module qdc_read_queue_formal
         && u_dut.lookup_wait_q == lookup_due_q
         && (u_dut.pending_q & ~(u_dut.valid_q & HOST_MASK)) == '0
         && (!u_dut.fill_ready_q || !(&u_dut.valid_q[DEPTH-1:HOST]))
-        && (!u_dut.scrub_ready_q || !u_dut.valid_q[SCRUB_IDX]);
+        && (!u_dut.scrub_ready_q || !u_dut.valid_q[SCRUB_IDX])
+        && hidden_ok && offer_ok;
+  end
+
+  // A hidden fill is a live fill, and its wait count stops at two.
+  always_comb begin
+    hidden_ok = 1'b1;
+    for (int k = 0; k < RQ_INTERNAL; k++) begin
+      if (u_dut.hidden_q[k]) begin
+        hidden_ok &= u_dut.valid_q[HOST+k] && u_dut.candidate_q[HOST+k]
+            && u_dut.tag_q[HOST+k].kind == RTAG_FILL;
+      end
+      hidden_ok &= u_dut.hide_count_q[k] <= 2'd2;
+    end
+  end
+
+  // An entry offered in the last three cycles still waits for its RD, unless its RD has issued
+  // since or the PHY error has drained it. A hidden fill was last offered in the cycle before
+  // its count started.
+  always_comb begin
+    logic [DEPTH-1:0] live;
+    live = u_dut.valid_q & u_dut.candidate_q;
+    offer_ok = 1'b1;
+    for (int lag = 0; lag < PICK_LAG; lag++) begin
+      if (!fatal_seen_q) begin
+        offer_ok &= (offered_q[lag] & ~(live | recent_rd)) == '0;
+      end
+    end
+    for (int k = 0; k < RQ_INTERNAL; k++) begin
+      if (u_dut.hidden_q[k]) begin
+        offer_ok &= (u_dut.hide_count_q[k] == '0 || !offered_q[0][HOST+k])
+            && (u_dut.hide_count_q[k] != 2'd2 || !offered_q[1][HOST+k]);
+      end
+    end
   end
 
   // PROPERTIES

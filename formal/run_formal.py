@@ -30,8 +30,6 @@ SIZES = {
 # Properties that fail on a real design fault, each with its reason. They run and print
 # their result, and a failure here does not fail the target.
 KNOWN_ISSUES = {
-    "rq_release_once":
-        "undecided: induction fails since fill withdrawal became a release of the read queue",
 }
 
 
