@@ -23,6 +23,9 @@ SIZES = {
     "qdc_fe_read": "full size",
     "qdc_fe_write": "full size",
     "qdc_sched_drain": "full size",
+    "qdc_part_order": "16 partitions, 8-bit virtual times",
+    "qdc_return_buffer_live": "4 entries, 2 IDs, 2-bit beat count",
+    "qdc_fe_write_live": "full size",
     "qdc_read_queue": "full size",
     "qdc_write_queue": "full size",
 }
@@ -66,6 +69,14 @@ def tasks_of(sby):
             raise SystemExit(f"{sby.name}: task {task} has mode {task_mode}")
         result.append((task, task_mode, int(task_depth)))
     return result
+
+
+def unit_of(sby):
+    """The unit whose wrapper the .sby file reads, from its name less any task suffix."""
+    unit = sby.stem
+    while not (FORMAL / f"{unit}_formal.sv").exists() and "_" in unit:
+        unit = unit.rsplit("_", 1)[0]
+    return unit
 
 
 def end_solvers(workdir):
@@ -152,7 +163,7 @@ def main():
 
     failed = 0
     for sby, (task, outcome, text, elapsed) in results:
-        unit = sby.stem.removesuffix("_order")
+        unit = unit_of(sby)
         note = ""
         if task in KNOWN_ISSUES:
             if outcome == "fail" or text == "unknown":
