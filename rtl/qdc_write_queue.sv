@@ -66,9 +66,11 @@ module qdc_write_queue
     return idx;
   endfunction
 
-  // Nibble counts added as a tree, to keep the adder chain short.
+  // Nibble counts added as a tree, to keep the adder chain short. The reduced build has one
+  // nibble per group, so the unused ones are held at zero.
   function automatic logic [GROUP_COUNT_W-1:0] group_count(logic [GROUP_W-1:0] bits);
-    logic [GROUP_COUNT_W-1:0] nibble[GROUP_W/4];
+    logic [GROUP_COUNT_W-1:0] nibble[4];
+    nibble = '{default: '0};
     for (int n = 0; n < GROUP_W / 4; n++) begin
       nibble[n] = GROUP_COUNT_W'(bits[4*n]) + GROUP_COUNT_W'(bits[4*n+1])
           + (GROUP_COUNT_W'(bits[4*n+2]) + GROUP_COUNT_W'(bits[4*n+3]));
