@@ -24,6 +24,8 @@ SIZES = {
     "qdc_fe_write": "full size",
     "qdc_sched_drain": "full size",
     "qdc_part_order": "16 partitions, 8-bit virtual times",
+    "qdc_part_acct": "full size, 24-bit virtual times",
+    "qdc_wq_forward": "reduced build, 16 reads and 16 entries",
     "qdc_return_buffer_live": "4 entries, 2 IDs, 2-bit beat count",
     "qdc_fe_write_live": "full size",
     "qdc_read_queue": "full size",
