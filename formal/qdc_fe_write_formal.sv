@@ -1,9 +1,12 @@
 module qdc_fe_write_formal
   import qdc_pkg::*;
-(
+#(
+    parameter bit FAIR = 1'b0  // host and write queue of the bounded B
+) (
     input logic                             clk_i,
     input logic                             rst_ni,
     input logic                             enable_i,
+    input logic                             accept_i,
     input logic                             phy_fatal_i,
     input qdc_map_cfg_t                     map_cfg_i,
     input qdc_part_cfg_t   [  NUM_PART-1:0] part_cfg_i,
@@ -39,6 +42,7 @@ module qdc_fe_write_formal
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .enable_i             (enable_i),
+      .accept_i             (accept_i),
       .phy_fatal_i          (phy_fatal_i),
       .map_cfg_i            (map_cfg_i),
       .part_cfg_i           (part_cfg_i),
@@ -240,10 +244,40 @@ module qdc_fe_write_formal
     end
   end
 
+  // FAIR ENVIRONMENT
+  // The bounded B holds for a host that always takes B and a write queue that always takes
+  // installs. A write is timed from its take, and an error burst from its last W beat, which
+  // the host may send at any pace.
+  localparam int unsigned B_WAIT = BFIFO_DEPTH + 4;
+  localparam int unsigned AGE_W = $clog2(B_WAIT + 2);
+
+  logic [AGE_W-1:0] taken_age_q;
+  logic             tracked_draining;
+
+  assign tracked_draining = u_dut.drain_q && u_dut.drain_slot_q == tracked_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_age_q <= '0;
+    end else if (!tracking_q || !tracked_taken_q) begin
+      taken_age_q <= '0;
+    end else if (!tracked_draining && taken_age_q != '1) begin
+      taken_age_q <= taken_age_q + AGE_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (FAIR && checking) begin
+      assume (s_axi_bready && wq_fe_install_ready_i);
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (checking) begin
       fe_write_b_fifo_invariant : assert (counts_ok && tracked_ok);
+      fe_write_b_within_bound : assert (!tracking_q || !tracked_taken_q
+                                        || 32'(taken_age_q) <= B_WAIT);
       fe_write_b_has_write : assert (!b_handshake || outstanding_q != '0);
       fe_write_b_in_order : assert (!(tracking_q && b_handshake && ahead_q == '0)
                                     || s_axi_bid == tracked_id_q);

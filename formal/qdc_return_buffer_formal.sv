@@ -4,7 +4,8 @@ module qdc_return_buffer_formal
 #(
     parameter int unsigned ENTRIES = 4,
     parameter int unsigned ID_W = 1,
-    parameter int unsigned LEN_W = 2
+    parameter int unsigned LEN_W = 2,
+    parameter bit          FAIR = 1'b0  // host and completions of the bounded release
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
@@ -156,6 +157,52 @@ module qdc_return_buffer_formal
     last_beat_id_q <= s_axi_rid;
   end
 
+  // FAIR ENVIRONMENT
+  // The bounded release below holds for a host that always takes R and for completions that
+  // come within COMPLETE_WAIT cycles of the allocation. The decoder finishes one read per
+  // cycle, and reads are allocated one per cycle, so a late read can always be finished.
+  localparam int unsigned COMPLETE_WAIT = 2;
+  localparam int unsigned BEATS_MAX = 1 << LEN_W;
+  // Completion and done flag, take, read stage, skid push, the beats of every other entry
+  // and its own, and the release flop.
+  localparam int unsigned RELEASE_WAIT = COMPLETE_WAIT + 1 + 3 + ENTRIES * BEATS_MAX + 1;
+  localparam int unsigned AGE_W = $clog2(RELEASE_WAIT + 2);
+
+  logic [ENTRIES-1:0][AGE_W-1:0] age_q;
+  logic                          age_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (fe_rb_alloc_valid_i && fe_rb_alloc_idx_i == RQ_IDX_W'(entry)) begin
+          age_q[entry] <= '0;
+        end else if (live_q[entry] && age_q[entry] != '1) begin
+          age_q[entry] <= age_q[entry] + AGE_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (FAIR && reset_seen_q && rst_ni) begin
+      assume (s_axi_rready);
+      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+        if (live_q[entry] && !done_q[entry] && age_q[entry] >= AGE_W'(COMPLETE_WAIT)) begin
+          assume (dec_host && dec_out_i.tag.idx == RQ_IDX_W'(entry));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    age_ok = 1'b1;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      age_ok &= !live_q[entry] || age_q[entry] <= AGE_W'(RELEASE_WAIT);
+    end
+  end
+
   // PROPERTIES
   logic release_live;
   logic release_in_id_order;
@@ -180,6 +227,7 @@ module qdc_return_buffer_formal
       rb_release_once : assert (!rb_fe_release_valid || release_live);
       rb_release_in_id_order : assert (!rb_fe_release_valid || release_in_id_order);
       rb_beat_matches_release : assert (release_after_last_beat);
+      rb_release_within_bound : assert (age_ok);
     end
   end
 

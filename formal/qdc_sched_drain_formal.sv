@@ -1,6 +1,8 @@
 module qdc_sched_drain_formal
   import qdc_pkg::*;
-(
+#(
+    parameter bit FAIR = 1'b0  // every offered WR picked and issued, for the bounded batch
+) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic                enable_i,
@@ -161,6 +163,39 @@ module qdc_sched_drain_formal
     end
   end
 
+  // BATCH END
+  // With every offered WR picked and issued, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3
+  // cycles of a read starting to wait. WR candidates are held only while a pick is on its way
+  // from S1a to S2, so at least one WR is picked in every three cycles.
+  localparam int unsigned WAIT_W = QCOUNT_W + 1;
+
+  logic [  WAIT_W-1:0] wait_cycles_q;
+  logic [QCOUNT_W-1:0] min_wr_batch_q;
+  logic                sched_wm_written;  // any field of SCHED_WM
+
+  always_ff @(posedge clk_i) begin
+    min_wr_batch_q <= min_wr_batch_i;
+  end
+
+  assign sched_wm_written = wm_written || min_wr_batch_i != min_wr_batch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_cycles_q <= '0;
+    end else if (!read_waits || sched_wm_written || !enable_i) begin
+      wait_cycles_q <= '0;
+    end else if (wait_cycles_q != '1) begin
+      wait_cycles_q <= wait_cycles_q + WAIT_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (FAIR && checking) begin
+      assume (wr_picked_i == wr_offered_q2);
+      assume (wr_issued_i == wr_in_s3_q);
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (checking) begin
@@ -170,6 +205,8 @@ module qdc_sched_drain_formal
                                           && base_q <= $signed(SIGNED_W'(QCOUNT_MAX))));
       drain_wrs_within_batch : assert (!read_waits || wm_written
                                        || waited_wrs_q <= COUNT_W'(batch_limit));
+      drain_batch_ends : assert (!read_waits || sched_wm_written
+                                 || 32'(wait_cycles_q) <= 3 * 32'(batch_limit) + 3);
     end
   end
 

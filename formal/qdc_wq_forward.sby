@@ -9,7 +9,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D QDC_REDUCED qdc_pkg.sv qdc_find_first.sv qdc_wq_forward.sv qdc_wq_forward_formal.sv --top qdc_wq_forward_formal
+read_slang -D SYNTHESIS qdc_pkg.sv qdc_find_first.sv qdc_wq_forward.sv qdc_wq_forward_formal.sv --top qdc_wq_forward_formal
 prep -top qdc_wq_forward_formal
 chformal -assert -remove c:* c:fwd_in_lookup_order c:fwd_pair_invariant %u %d
 
