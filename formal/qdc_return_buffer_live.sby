@@ -6,7 +6,7 @@ mode bmc
 depth 32
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS qdc_pkg.sv qdc_obs_pkg.sv qdc_ram_1r1w.sv qdc_rd_latency.sv qdc_return_buffer.sv qdc_return_buffer_formal.sv -G ENTRIES=3 -G LEN_W=1 -G FAIR=1 --top qdc_return_buffer_formal

@@ -37,7 +37,8 @@ module qdc_fe_write_checker
     input logic [    $clog2(WQ_HOST+1)-1:0] free_base,
     input logic [             AXI_ID_W-1:0] s_axi_bid,
     input logic                             s_axi_bvalid,
-    input logic                             s_axi_bready
+    input logic                             s_axi_bready,
+    input logic                             wq_fe_install_ready_i
 );
 
   // START OF CHECKS
@@ -215,6 +216,57 @@ module qdc_fe_write_checker
   a_b_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     !b_handshake || s_axi_bid == owed_id_q[owed_head_q]);
+
+  // B WITHIN A BOUND
+  // A taken write gets its B within B_WAIT cycles in which BREADY and the write queue's ready
+  // are both high. An error burst is timed from its last W beat, because W beats come at the
+  // host's pace. No AW is taken while a burst drains, so the draining write is the last taken.
+  localparam int unsigned B_WAIT = BFIFO_DEPTH + 4;
+  localparam int unsigned B_SLOT_W = $clog2(BFIFO_DEPTH);
+  localparam int unsigned B_AGE_W = $clog2(B_WAIT + 2);
+
+  logic [BFIFO_DEPTH-1:0][B_AGE_W-1:0] b_age_q;
+  logic [BFIFO_DEPTH-1:0]              b_owed_q;
+  logic [   B_SLOT_W-1:0]              b_take_slot_q;
+  logic [   B_SLOT_W-1:0]              b_out_slot_q;
+  logic                                b_fair;
+  logic                                b_age_ok;
+
+  assign b_fair = s_axi_bready && wq_fe_install_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_owed_q      <= '0;
+      b_take_slot_q <= '0;
+      b_out_slot_q  <= '0;
+    end else begin
+      for (int slot = 0; slot < BFIFO_DEPTH; slot++) begin
+        if (b_owed_q[slot] && b_fair && b_age_q[slot] != '1
+            && !(drain_q && B_SLOT_W'(slot) == b_take_slot_q - B_SLOT_W'(1))) begin
+          b_age_q[slot] <= b_age_q[slot] + B_AGE_W'(1);
+        end
+      end
+      if (b_handshake) begin
+        b_owed_q[b_out_slot_q] <= 1'b0;
+        b_out_slot_q <= b_out_slot_q + B_SLOT_W'(1);
+      end
+      if (write_take) begin
+        b_owed_q[b_take_slot_q] <= 1'b1;
+        b_age_q[b_take_slot_q]  <= '0;
+        b_take_slot_q <= b_take_slot_q + B_SLOT_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    b_age_ok = 1'b1;
+    for (int slot = 0; slot < BFIFO_DEPTH; slot++) begin
+      b_age_ok &= !b_owed_q[slot] || b_age_q[slot] <= B_AGE_W'(B_WAIT);
+    end
+  end
+
+  a_b_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) b_age_ok);
 
   // COVER POINTS
   c_aw_before_w :

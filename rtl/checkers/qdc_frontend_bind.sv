@@ -104,7 +104,8 @@ bind qdc_fe_write qdc_fe_write_checker u_qdc_fe_write_checker (
     .free_base      (free_base),
     .s_axi_bid      (s_axi_bid),
     .s_axi_bvalid   (s_axi_bvalid),
-    .s_axi_bready   (s_axi_bready)
+    .s_axi_bready   (s_axi_bready),
+    .wq_fe_install_ready_i(wq_fe_install_ready_i)
 );
 
 bind qdc_part_credit qdc_part_credit_checker #(
@@ -129,7 +130,8 @@ bind qdc_part_credit qdc_part_credit_checker #(
 
 bind qdc_return_buffer qdc_return_buffer_checker #(
     .ENTRIES   (ENTRIES),
-    .SKID_DEPTH(SKID_DEPTH)
+    .SKID_DEPTH(SKID_DEPTH),
+    .LEN_W     (LEN_W)
 ) u_qdc_return_buffer_checker (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),

@@ -4,7 +4,8 @@ module qdc_return_buffer_checker
   import qdc_pkg::*;
 #(
     parameter int unsigned ENTRIES = RQ_HOST,
-    parameter int unsigned SKID_DEPTH = 4
+    parameter int unsigned SKID_DEPTH = 4,
+    parameter int unsigned LEN_W = 8
 ) (
     input logic                                                  clk_i,
     input logic                                                  rst_ni,
@@ -204,6 +205,43 @@ module qdc_return_buffer_checker
 
   a_release_matches_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) release_matches_beat);
+
+  // RELEASE WITHIN A BOUND
+  // The oldest held entry, once finished, is released within RELEASE_WAIT cycles with RREADY
+  // high. Ahead of it are at most SKID_DEPTH younger reads already taken, each of up to
+  // 2^LEN_W beats, then its own beats and the take, read and release stages.
+  localparam int unsigned RELEASE_WAIT = (SKID_DEPTH + 1) * (1 << LEN_W) + 4;
+  localparam int unsigned WAIT_W = $clog2(RELEASE_WAIT + 2);
+
+  logic                oldest_valid;
+  logic [RQ_IDX_W-1:0] oldest_idx;
+  logic [  WAIT_W-1:0] oldest_wait_q;
+
+  always_comb begin
+    oldest_valid = 1'b0;
+    oldest_idx   = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (held_q[entry] && (!oldest_valid || seq_q[entry] < seq_q[oldest_idx])) begin
+        oldest_valid = 1'b1;
+        oldest_idx   = RQ_IDX_W'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      oldest_wait_q <= '0;
+    end else if ((rb_fe_release_valid_o && rb_fe_release_idx_o == oldest_idx) || !oldest_valid
+                 || !finished_q[oldest_idx]) begin
+      oldest_wait_q <= '0;
+    end else if (s_axi_rready && oldest_wait_q != '1) begin
+      oldest_wait_q <= oldest_wait_q + WAIT_W'(1);
+    end
+  end
+
+  a_release_within_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    oldest_wait_q <= WAIT_W'(RELEASE_WAIT));
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
