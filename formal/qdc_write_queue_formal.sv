@@ -13,6 +13,7 @@ module qdc_write_queue_formal
     input qdc_dram_addr_t  [RQ_DEPTH-1:0] rq_wq_addr_i,
     input logic                           rq_wq_fill_ready_i,
     input qdc_fill_abort_t                rq_wq_fill_abort_i,
+    input qdc_fill_abort_t                rq_wq_fill_withdraw_i,  // free, ownership holds for any
     input qdc_dec_out_t                   dec_out_i,
     input qdc_col_pick_t                  sched_col_pick_i,
     input qdc_issue_t      [NUM_LANE-1:0] tc_issue_i,
@@ -32,6 +33,7 @@ module qdc_write_queue_formal
   logic                            wq_scrub_accept;
   qdc_wq_lookup_t                  wq_rq_lookup;
   qdc_fill_req_t                   wq_rq_fill_req;
+  logic             [WQ_DEPTH-1:0] wq_rq_fill_full;
   qdc_wr_data_t                    wq_enc_data;
   qdc_fwd_t                        wq_rb_fwd;
   qdc_sched_entry_t                wq_sched_entry          [WQ_DEPTH];
@@ -70,6 +72,8 @@ module qdc_write_queue_formal
       .wq_rq_fill_req_o          (wq_rq_fill_req),
       .rq_wq_fill_ready_i        (rq_wq_fill_ready_i),
       .rq_wq_fill_abort_i        (rq_wq_fill_abort_i),
+      .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw_i),
+      .wq_rq_fill_full_o         (wq_rq_fill_full),
       .dec_out_i                 (dec_out_i),
       .sched_col_pick_i          (sched_col_pick_i),
       .tc_issue_i                (tc_issue),
