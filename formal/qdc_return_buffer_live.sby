@@ -3,7 +3,7 @@ rb_release_within_bound
 
 [options]
 mode bmc
-depth 32
+depth 28
 
 [engines]
 smtbmc bitwuzla

@@ -1,6 +1,8 @@
 module qdc_write_queue_formal
   import qdc_pkg::*;
-(
+#(
+    parameter bit READ_MODEL = 1'b0  // reads and WR issues follow the read queue and scheduler
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input logic            [NUM_PART-1:0] part_capped_i,
@@ -20,13 +22,18 @@ module qdc_write_queue_formal
     input qdc_bank_state_t [NUM_BANK-1:0] tc_bank_state_i,
     input qdc_wdb_rd_t                    phy_wq_wdb_rd_i,
     input logic                           rb_wq_fwd_ready_i,
-    input logic                           phy_fatal_i
+    input logic                           phy_fatal_i,
+    input logic                           track_read_i,  // follow the read installed now
+    input logic                           track_entry_i  // follow the entry allocated now
 );
 
   localparam logic [WQ_DEPTH-1:0] HOST_MASK = {{(WQ_DEPTH - WQ_HOST) {1'b0}}, {WQ_HOST{1'b1}}};
   localparam int unsigned COUNT_W = $clog2(WQ_DEPTH + 1);
 
   qdc_dram_addr_t                  rq_wq_addr              [RQ_DEPTH];
+  logic             [RQ_DEPTH-1:0] rq_wq_pending;
+  logic             [RQ_DEPTH-1:0] read_pending_q;  // read model: installed, no RD, not forwarded
+  qdc_dram_addr_t                  read_addr_q             [RQ_DEPTH];
   qdc_issue_t                      tc_issue                [NUM_LANE];
   qdc_bank_state_t                 tc_bank_state           [NUM_BANK];
   logic                            wq_fe_install_ready;
@@ -45,7 +52,7 @@ module qdc_write_queue_formal
 
   always_comb begin
     for (int read = 0; read < RQ_DEPTH; read++) begin
-      rq_wq_addr[read] = rq_wq_addr_i[read];
+      rq_wq_addr[read] = READ_MODEL ? read_addr_q[read] : rq_wq_addr_i[read];
     end
     for (int lane = 0; lane < NUM_LANE; lane++) begin
       tc_issue[lane] = tc_issue_i[lane];
@@ -67,7 +74,7 @@ module qdc_write_queue_formal
       .wq_scrub_accept_o         (wq_scrub_accept),
       .fe_rq_install_i           (fe_rq_install_i),
       .wq_rq_lookup_o            (wq_rq_lookup),
-      .rq_wq_pending_i           (rq_wq_pending_i),
+      .rq_wq_pending_i           (rq_wq_pending),
       .rq_wq_addr_i              (rq_wq_addr),
       .wq_rq_fill_req_o          (wq_rq_fill_req),
       .rq_wq_fill_ready_i        (rq_wq_fill_ready_i),
@@ -155,6 +162,163 @@ module qdc_write_queue_formal
             || host_entries + COUNT_W'(u_dut.release_q.free_valid) == COUNT_W'(WQ_HOST));
   end
 
+  // READ MODEL
+  // A host read waits for its RD from the cycle after its install until the RD issues, unless
+  // the write queue forwards it. The error path is left out, as no WR issues after it.
+  logic                rd_issue;
+  logic                wr_issue;
+  logic [RQ_IDX_W-1:0] rd_read;
+  logic [WQ_IDX_W-1:0] wr_entry;
+
+  assign rd_issue = tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD
+      && tc_issue_i[LANE_COL].tag.kind == RTAG_HOST;
+  assign wr_issue = tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR;
+  assign rd_read = tc_issue_i[LANE_COL].tag.idx;
+  assign wr_entry = tc_issue_i[LANE_COL].idx[WQ_IDX_W-1:0];
+  assign rq_wq_pending = READ_MODEL ? read_pending_q : rq_wq_pending_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= '0;
+    end else begin
+      if (rd_issue) begin
+        read_pending_q[rd_read] <= 1'b0;
+      end
+      if (wq_rq_lookup.valid && wq_rq_lookup.forwarded) begin
+        read_pending_q[wq_rq_lookup.idx] <= 1'b0;
+      end
+      if (fe_rq_install_i.valid) begin
+        read_pending_q[fe_rq_install_i.idx] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fe_rq_install_i.valid) begin
+      read_addr_q[fe_rq_install_i.idx] <= fe_rq_install_i.addr;
+    end
+  end
+
+  // PICK PIPELINE
+  // A WR reaches tc_issue three cycles after S1a saw its entry exported, and S1a and S1b step
+  // past an entry whose WR is in S2 or S3.
+  localparam int unsigned PICK_LAG = 3;
+
+  logic [WQ_DEPTH-1:0] exported;
+  logic [WQ_DEPTH-1:0] exported_q [PICK_LAG];
+  logic [WQ_DEPTH-1:0] wr_issued_q[PICK_LAG];
+
+  always_comb begin
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      exported[entry] = wq_sched_entry[entry].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exported_q  <= '{default: '0};
+      wr_issued_q <= '{default: '0};
+    end else begin
+      exported_q[0]  <= exported;
+      wr_issued_q[0] <= wr_issue ? WQ_DEPTH'(1) << wr_entry : '0;
+      for (int lag = 1; lag < PICK_LAG; lag++) begin
+        exported_q[lag]  <= exported_q[lag-1];
+        wr_issued_q[lag] <= wr_issued_q[lag-1];
+      end
+    end
+  end
+
+  // The PHY reads a WR's data once, after the WR has issued.
+  logic [WQ_DEPTH-1:0] data_due_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      data_due_q <= '0;
+    end else begin
+      if (phy_wq_wdb_rd_i.valid) begin
+        data_due_q[phy_wq_wdb_rd_i.idx] <= 1'b0;
+      end
+      if (wr_issue) begin
+        data_due_q[wr_entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (READ_MODEL && checking) begin
+      assume (!phy_fatal_i);
+      if (phy_wq_wdb_rd_i.valid) begin
+        assume (data_due_q[phy_wq_wdb_rd_i.idx]);
+      end
+      if (fe_rq_install_i.valid) begin
+        assume (32'(fe_rq_install_i.idx) < RQ_HOST && !read_pending_q[fe_rq_install_i.idx]
+                && !(u_dut.lookup_q.valid && u_dut.lookup_q.idx == fe_rq_install_i.idx));
+      end
+      if (rd_issue) begin
+        assume (read_pending_q[rd_read]);
+      end
+      if (wr_issue) begin
+        assume (exported_q[PICK_LAG-1][wr_entry] && !wr_issued_q[0][wr_entry]
+                && !wr_issued_q[1][wr_entry] && !wr_issued_q[2][wr_entry]);
+      end
+    end
+  end
+
+  // TRACKED READ AND ENTRY
+  // A read chosen at its install, and an entry of its line allocated while it waits for its RD
+  // (a read looked up in the allocation cycle counts as older). The entry's WR must not issue
+  // before the read's RD.
+  logic                read_tracked_q;
+  logic [RQ_IDX_W-1:0] tracked_read_q;
+  logic                entry_tracked_q;
+  logic [WQ_IDX_W-1:0] tracked_entry_q;
+  logic                read_waits;
+  logic                read_looked_up_now;
+  logic [WQ_IDX_W-1:0] alloc_idx;
+
+  assign read_looked_up_now = fe_rq_install_i.valid && fe_rq_install_i.idx == tracked_read_q;
+  assign read_waits = read_tracked_q && (read_pending_q[tracked_read_q]
+      && !(wq_rq_lookup.valid && wq_rq_lookup.forwarded && wq_rq_lookup.idx == tracked_read_q));
+
+  always_comb begin
+    alloc_idx = '0;
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      if (u_dut.alloc_onehot[entry]) begin
+        alloc_idx |= WQ_IDX_W'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tracked_q  <= 1'b0;
+      entry_tracked_q <= 1'b0;
+    end else if (!read_tracked_q) begin
+      read_tracked_q  <= fe_rq_install_i.valid && track_read_i;
+      entry_tracked_q <= 1'b0;
+    end else if (!read_pending_q[tracked_read_q] && !(u_dut.lookup_q.valid
+                                                      && u_dut.lookup_q.idx == tracked_read_q)) begin
+      read_tracked_q  <= 1'b0;
+      entry_tracked_q <= 1'b0;
+    end else if (entry_tracked_q && u_dut.free_onehot[tracked_entry_q]) begin
+      entry_tracked_q <= 1'b0;
+    end else if (!entry_tracked_q && u_dut.install_alloc && track_entry_i
+                 && u_dut.install_addr == read_addr_q[tracked_read_q]
+                 && !(u_dut.lookup_q.valid && u_dut.lookup_q.idx == tracked_read_q
+                      && u_dut.lookup_q.forwarded)) begin
+      entry_tracked_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!read_tracked_q && fe_rq_install_i.valid && track_read_i) begin
+      tracked_read_q <= fe_rq_install_i.idx;
+    end
+    if (read_tracked_q && !entry_tracked_q && u_dut.install_alloc) begin
+      tracked_entry_q <= alloc_idx;
+    end
+  end
+
   // PROPERTIES
   logic alloc_ok;
   logic free_ok;
@@ -177,6 +341,8 @@ module qdc_write_queue_formal
       wq_owner_invariant : assert (state_ok);
       wq_alloc_free_entry : assert (alloc_ok);
       wq_release_once : assert (free_ok && credit_ok);
+      wq_wr_after_older_rd : assert (!(READ_MODEL && entry_tracked_q && read_waits && wr_issue
+                                       && wr_entry == tracked_entry_q));
     end
   end
 

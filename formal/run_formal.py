@@ -31,6 +31,7 @@ SIZES = {
     "qdc_fe_write_live": "full size",
     "qdc_read_queue": "full size",
     "qdc_write_queue": "full size",
+    "qdc_write_queue_order": "full size",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print
