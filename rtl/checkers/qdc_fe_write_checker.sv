@@ -252,7 +252,7 @@ module qdc_fe_write_checker
       end
       if (write_take) begin
         b_owed_q[b_take_slot_q] <= 1'b1;
-        b_age_q[b_take_slot_q]  <= '0;
+        b_age_q[b_take_slot_q] <= '0;
         b_take_slot_q <= b_take_slot_q + B_SLOT_W'(1);
       end
     end
