@@ -154,39 +154,63 @@ seven waited on a refresh or RFM of their bank, two on another partition's row a
 
 ### Formal proofs
 
-`make formal` runs each SymbiYosys property of `formal/` as its own task, three at a time, and prints one line per
-property. Each property is an immediate assertion in a wrapper of its unit, and the same property is concurrent SVA
-in the unit's bound checker, so it also runs in every simulation. A property that is not proved or bounded fails the
-target, except those listed under known issues. The run below took 105 s with four jobs.
+`make formal` runs each SymbiYosys property of `formal/` as its own task, and prints one line per property with its
+result and run time. Each property is an immediate assertion in a wrapper of its unit, and the same property is
+concurrent SVA in a bound checker, so it also runs in every simulation. A property that is not proved or bounded
+fails the target, except those listed as known issues of `formal/run_formal.py` (none at present). The times below
+are from one run with two jobs (`make formal FORMAL_JOBS=2`) on a shared, loaded machine. The run took 250 s for
+all 25 properties, and 384 s of processor time summed over the tasks.
 
-| property | unit and size | result (`make formal`) |
-|---|---|---|
-| a read index is handed out only while free | `qdc_fe_read`, full size | proved |
-| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved |
-| no B without an accepted write | `qdc_fe_write`, full size | proved |
-| B responses in AW order, one per write | `qdc_fe_write`, full size | proved |
-| occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions | proved |
-| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions | proved |
-| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions | proved |
-| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved |
-| a read-queue entry is released once per allocation | `qdc_read_queue`, full size | undecided (known issue) |
-| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved |
-| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved |
-| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved |
-| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs | proved |
-| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs | proved |
-| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs | proved |
-| at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | undecided (known issue) |
-| a write-queue entry is allocated only while free | `qdc_write_queue`, full size | bounded, depth 12 |
-| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, full size | bounded, depth 12 |
+| property | unit and size | result | time |
+|---|---|---|---|
+| a read index is handed out only while free | `qdc_fe_read`, full size | proved | 3 s |
+| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 10 s |
+| no B without an accepted write | `qdc_fe_write`, full size | proved | 3 s |
+| B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 3 s |
+| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 7 s |
+| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 37 s |
+| occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 1 s |
+| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
+| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 3 s |
+| the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 3 s |
+| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 34 s |
+| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 40 s |
+| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 21 s |
+| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 16 s |
+| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 17 s |
+| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 9 s |
+| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 8 s |
+| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 16 s |
+| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 51 s |
+| at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | proved | 2 s |
+| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 8 s |
+| reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 24 s |
+| a write-queue entry is allocated only while free | `qdc_write_queue`, full size | bounded, depth 12 | 34 s |
+| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, full size | bounded, depth 12 | 40 s |
+| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, full size | bounded, depth 10 | 60 s |
+
+Every assumption of a wrapper constrains only the unit's environment and gives its reason. The ones that the
+proofs above rest on are:
+
+- RDs and WRs reach `tc_issue` three cycles after S1a saw their entry exported, never twice within three cycles,
+  and no column command issues once the PHY error has gated the lane (read queue, write-queue order).
+- A WR is picked only two cycles after S1a offered WR candidates, and issues only in the cycle after its pick
+  (write-batch bound). The scrub write-back's WR is picked without the write hold, so the scheduler does not meet
+  this assumption for that one WR. Its effect on the bound has not been worked out.
+- SCHED_WM holds only legal values, as the register file refuses others (write-batch bound).
+- Virtual times lie within half their range above the smallest. The accounting unit's clamp keeps them within
+  VT_SPAN of the last Vmin, which its own proof shows.
+- The bounded progress properties assume a fair environment: R and B always taken, installs always taken, every
+  read completed within two cycles of its allocation, every offered WR picked and issued. Their checkers count
+  only the cycles in which the same holds in simulation. A write is timed from its take, so the wait for partition
+  credit before it is not covered, and an error burst from its last W beat.
 
 The register-crossing proofs found a fault in the crossing as it was: after a reset, the APB side could link up on a
 stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
 own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
-all three properties are proved. These properties of the plan are not proved yet: a WR never issuing before an
-older read of its line has sent its RD, reads forwarding in AR order, the bound on picking the oldest eligible entry,
-the rule that the lag hold never holds every contending partition (asserted in the accounting checker only), and
-the "at least once" half of release exactly once for return-buffer entries and B responses.
+all three properties are proved. The write-queue ownership properties are bounded at depth 12, which cannot fill
+the 64-entry queue, and the write queue has no depth parameter for a smaller proof. No proof covers the bound on
+picking the oldest eligible entry of the first partition.
 
 ### Coverage
 
@@ -395,11 +419,10 @@ Verification:
 
 - `make ci` time: a clean `.ci/run` has not been timed on this release (see Running the checks), and
   on two cores only the steps up to the coverage report were timed, on a loaded machine.
-- Two formal properties are undecided and listed as known issues of `make formal`: the read queue's release exactly
-  once (its induction fails since fill withdrawal became a release) and the write-batch bound of `qdc_sched_drain`
-  (its wrapper's count invariant was written before batches counted picked WRs). The write-queue properties are
-  bounded at depth 12, which cannot fill the 64-entry queue. The properties listed at the end of the formal section
-  are not proved.
+- Formal: the write-queue properties are bounded (depth 12 for ownership, which cannot fill the 64-entry queue, and
+  depth 10 for the WR order), the progress bounds are bounded under a fair environment, and the bound on picking
+  the oldest eligible entry has no proof. The write-batch proof assumes WRs are picked only when offered, which the
+  scrub write-back's WR does not follow.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
   is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
   it equivalent, because the two tables hold different rows.
