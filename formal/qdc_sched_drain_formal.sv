@@ -85,11 +85,30 @@ module qdc_sched_drain_formal
 
   // SCHEDULER RULES
   // One column pick per cycle, a WR pick only from candidates offered two cycles earlier, and
-  // an issue only for the pick of the cycle before.
+  // an issue only for the pick of the cycle before. The scrub write-back's WR is picked without
+  // the write hold, and picked again after S2 drops it, but issues at most once in each write
+  // mode, because the next write-back needs a scrub RD and those go only in read mode.
+  logic scrub_wr_in_s3_q;
+  logic scrub_wr_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_wr_in_s3_q <= 1'b0;
+      scrub_wr_seen_q  <= 1'b0;
+    end else begin
+      scrub_wr_in_s3_q <= wr_picked_i && !wr_offered_q2;
+      if (!write_mode) begin
+        scrub_wr_seen_q <= 1'b0;
+      end else if (wr_issued_i && scrub_wr_in_s3_q) begin
+        scrub_wr_seen_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (checking) begin
       assume (!(rd_picked_i && wr_picked_i));
-      if (wr_picked_i) assume (wr_offered_q2);
+      if (wr_picked_i && !wr_offered_q2) assume (!scrub_wr_seen_q);
       if (wr_issued_i) assume (wr_in_s3_q);
       if (rd_issued_i) assume (rd_in_s3_q);
     end

@@ -195,8 +195,9 @@ proofs above rest on are:
 - RDs and WRs reach `tc_issue` three cycles after S1a saw their entry exported, never twice within three cycles,
   and no column command issues once the PHY error has gated the lane (read queue, write-queue order).
 - A WR is picked only two cycles after S1a offered WR candidates, and issues only in the cycle after its pick
-  (write-batch bound). The scrub write-back's WR is picked without the write hold, so the scheduler does not meet
-  this assumption for that one WR. Its effect on the bound has not been worked out.
+  (write-batch bound). The scrub write-back's WR is picked without the write hold, so the wrapper also lets one
+  WR a write mode issue without an offer, picked as often as S2 drops it. The next write-back needs a scrub RD,
+  and scrub RDs go only in read mode.
 - SCHED_WM holds only legal values, as the register file refuses others (write-batch bound).
 - Virtual times lie within half their range above the smallest. The accounting unit's clamp keeps them within
   VT_SPAN of the last Vmin, which its own proof shows.
@@ -421,8 +422,7 @@ Verification:
   on two cores only the steps up to the coverage report were timed, on a loaded machine.
 - Formal: the write-queue properties are bounded (depth 12 for ownership, which cannot fill the 64-entry queue, and
   depth 10 for the WR order), the progress bounds are bounded under a fair environment, and the bound on picking
-  the oldest eligible entry has no proof. The write-batch proof assumes WRs are picked only when offered, which the
-  scrub write-back's WR does not follow.
+  the oldest eligible entry has no proof.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
   is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
   it equivalent, because the two tables hold different rows.
