@@ -3,18 +3,18 @@ wq_wr_after_older_rd
 
 [options]
 mode bmc
-depth 10
+depth 16
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS qdc_pkg.sv qdc_find_first.sv qdc_ram_1r1w.sv qdc_wdata_buf.sv qdc_row_hit.sv qdc_age_matrix.sv qdc_wq_forward.sv qdc_write_queue.sv qdc_write_queue_formal.sv -G READ_MODEL=1 --top qdc_write_queue_formal
+read_slang -D SYNTHESIS -D QDC_REDUCED qdc_pkg.sv qdc_find_first.sv qdc_ram_1r1w.sv qdc_wdata_buf.sv qdc_row_hit.sv qdc_age_matrix.sv qdc_wq_forward.sv qdc_write_queue.sv qdc_write_queue_formal.sv -G READ_MODEL=1 --top qdc_write_queue_formal
 prep -top qdc_write_queue_formal
 flatten
-# Pins and line matches are left free. The wait rows hold for any merge or forward
-# decision, and the smaller model keeps the bounded run short. The shortest run that
-# breaks the property, with the wait-row check taken out of the export, fails at step 8.
+# The reduced build's 16 entries keep the bounded run short. Pins and line matches are
+# left free, as the wait rows hold for any merge or forward decision. With the wait-row
+# check taken out of the export, the property fails at step 8.
 cutpoint w:u_dut.entry_pinned w:u_dut.install_match w:u_dut.lookup_match
 chformal -assert -remove c:* c:wq_wr_after_older_rd %d
 

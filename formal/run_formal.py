@@ -30,8 +30,8 @@ SIZES = {
     "qdc_return_buffer_live": "3 entries, 2 IDs, 1-bit beat count",
     "qdc_fe_write_live": "full size",
     "qdc_read_queue": "full size",
-    "qdc_write_queue": "full size",
-    "qdc_write_queue_order": "full size",
+    "qdc_write_queue": "reduced build, 16 entries",
+    "qdc_write_queue_order": "reduced build, 16 entries",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print
