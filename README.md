@@ -209,9 +209,9 @@ proofs above rest on are:
 The register-crossing proofs found a fault in the crossing as it was: after a reset, the APB side could link up on a
 stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
 own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
-all three properties are proved. The write-queue ownership properties are bounded at depth 12, which cannot fill
-the 64-entry queue, and the write queue has no depth parameter for a smaller proof. No proof covers the bound on
-picking the oldest eligible entry of the first partition.
+all three properties are proved. The write-queue proofs use the reduced build (`QDC_REDUCED`, 16 entries), where
+the ownership properties are proved by induction and a bounded run fills the queue from reset in 18 cycles. No
+proof covers the bound on picking the oldest eligible entry of the first partition.
 
 ### Coverage
 
@@ -420,9 +420,8 @@ Verification:
 
 - `make ci` time: a clean `.ci/run` has not been timed on this release (see Running the checks), and
   on two cores only the steps up to the coverage report were timed, on a loaded machine.
-- Formal: the write-queue properties are bounded (depth 12 for ownership, which cannot fill the 64-entry queue, and
-  depth 10 for the WR order), the progress bounds are bounded under a fair environment, and the bound on picking
-  the oldest eligible entry has no proof.
+- Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, the progress bounds are
+  bounded under a fair environment, and the bound on picking the oldest eligible entry has no proof.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
   is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
   it equivalent, because the two tables hold different rows.
