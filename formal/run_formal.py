@@ -24,6 +24,7 @@ SIZES = {
     "qdc_fe_write": "full size",
     "qdc_sched_drain": "full size",
     "qdc_sched_drain_live": "full size",
+    "qdc_sched_pick": "4 read entries, 16 partitions",
     "qdc_part_order": "16 partitions, 8-bit virtual times",
     "qdc_part_acct": "full size, 24-bit virtual times",
     "qdc_wq_forward": "full size",
