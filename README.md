@@ -210,8 +210,11 @@ The register-crossing proofs found a fault in the crossing as it was: after a re
 stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
 own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
 all three properties are proved. The write-queue proofs use the reduced build (`QDC_REDUCED`, 16 entries), where
-the ownership properties are proved by induction and a bounded run fills the queue from reset in 18 cycles. No
-proof covers the bound on picking the oldest eligible entry of the first partition.
+the ownership properties are proved by induction and a bounded run fills the queue from reset in 18 cycles. The
+pick proof wraps `qdc_sched_select` and `qdc_sched_pick` with a copy of the scheduler's read-queue column path
+(partition order flop, both partition choices and the S2 flop), so it does not cover the write queue, the scrub
+pick or the bank unit's own column bounds, which arrive as inputs. Its checker on `qdc_scheduler` takes read mode
+only, where the write queue has no column candidate.
 
 ### Coverage
 
@@ -420,8 +423,8 @@ Verification:
 
 - `make ci` time: a clean `.ci/run` has not been timed on this release (see Running the checks), and
   on two cores only the steps up to the coverage report were timed, on a loaded machine.
-- Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, the progress bounds are
-  bounded under a fair environment, and the bound on picking the oldest eligible entry has no proof.
+- Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
+  bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
   is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
   it equivalent, because the two tables hold different rows.
