@@ -158,36 +158,37 @@ seven waited on a refresh or RFM of their bank, two on another partition's row a
 result and run time. Each property is an immediate assertion in a wrapper of its unit, and the same property is
 concurrent SVA in a bound checker, so it also runs in every simulation. A property that is not proved or bounded
 fails the target, except those listed as known issues of `formal/run_formal.py` (none at present). The times below
-are from one run with two jobs (`make formal FORMAL_JOBS=2`) on a shared, loaded machine. The run took 209 s for
-all 25 properties, and 324 s of processor time summed over the tasks.
+are from one run with two jobs (`make formal FORMAL_JOBS=2`) on a shared, loaded machine. The run took 195 s for
+all 26 properties, and 318 s of processor time summed over the tasks.
 
 | property | unit and size | result | time |
 |---|---|---|---|
-| a read index is handed out only while free | `qdc_fe_read`, full size | proved | 4 s |
-| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 7 s |
-| no B without an accepted write | `qdc_fe_write`, full size | proved | 3 s |
+| a read index is handed out only while free | `qdc_fe_read`, full size | proved | 5 s |
+| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 9 s |
+| no B without an accepted write | `qdc_fe_write`, full size | proved | 4 s |
 | B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 3 s |
-| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 5 s |
-| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 31 s |
+| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 6 s |
+| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 28 s |
 | occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
-| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 1 s |
+| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
 | shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
 | the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 2 s |
-| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 33 s |
-| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 33 s |
-| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 21 s |
-| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 12 s |
-| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 16 s |
+| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 32 s |
+| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 28 s |
+| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 34 s |
+| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 13 s |
+| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 9 s |
 | an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 6 s |
-| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 6 s |
-| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 20 s |
-| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 42 s |
+| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 4 s |
+| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 17 s |
+| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 26 s |
 | at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | proved | 2 s |
-| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 9 s |
+| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 8 s |
+| the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 15 s |
 | reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 29 s |
 | a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 9 s |
 | a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 11 s |
-| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | bounded, depth 16 | 59 s |
+| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | bounded, depth 16 | 43 s |
 
 Every assumption of a wrapper constrains only the unit's environment and gives its reason. The ones that the
 proofs above rest on are:
