@@ -200,6 +200,8 @@ proofs above rest on are:
   WR a write mode issue without an offer, picked as often as S2 drops it. The next write-back needs a scrub RD,
   and scrub RDs go only in read mode.
 - SCHED_WM holds only legal values, as the register file refuses others (write-batch bound).
+- The read queue's age matrix orders every two valid entries of one partition, and an entry keeps its partition
+  in the cycle after it was valid, as a new read goes only into an entry free for a cycle (oldest-first pick).
 - Virtual times lie within half their range above the smallest. The accounting unit's clamp keeps them within
   VT_SPAN of the last Vmin, which its own proof shows.
 - The bounded progress properties assume a fair environment: R and B always taken, installs always taken, every
