@@ -23,17 +23,21 @@ SIZES = {
     "qdc_fe_read": "full size",
     "qdc_fe_write": "full size",
     "qdc_sched_drain": "full size",
+    "qdc_sched_drain_live": "full size",
+    "qdc_sched_pick": "4 read entries, 16 partitions",
+    "qdc_part_order": "16 partitions, 8-bit virtual times",
+    "qdc_part_acct": "full size, 24-bit virtual times",
+    "qdc_wq_forward": "full size",
+    "qdc_return_buffer_live": "3 entries, 2 IDs, 1-bit beat count",
+    "qdc_fe_write_live": "full size",
     "qdc_read_queue": "full size",
-    "qdc_write_queue": "full size",
+    "qdc_write_queue": "reduced build, 16 entries",
+    "qdc_write_queue_order": "reduced build, 16 entries",
 }
 
 # Properties that fail on a real design fault, each with its reason. They run and print
 # their result, and a failure here does not fail the target.
 KNOWN_ISSUES = {
-    "drain_wrs_within_batch":
-        "undecided: induction fails on the wrapper's count invariant, written before write batches counted picked WRs",
-    "rq_release_once":
-        "undecided: induction fails since fill withdrawal became a release of the read queue",
 }
 
 
@@ -70,6 +74,14 @@ def tasks_of(sby):
             raise SystemExit(f"{sby.name}: task {task} has mode {task_mode}")
         result.append((task, task_mode, int(task_depth)))
     return result
+
+
+def unit_of(sby):
+    """The unit whose wrapper the .sby file reads, from its name less any task suffix."""
+    unit = sby.stem
+    while not (FORMAL / f"{unit}_formal.sv").exists() and "_" in unit:
+        unit = unit.rsplit("_", 1)[0]
+    return unit
 
 
 def end_solvers(workdir):
@@ -156,7 +168,7 @@ def main():
 
     failed = 0
     for sby, (task, outcome, text, elapsed) in results:
-        unit = sby.stem.removesuffix("_order")
+        unit = unit_of(sby)
         note = ""
         if task in KNOWN_ISSUES:
             if outcome == "fail" or text == "unknown":
