@@ -90,6 +90,43 @@ def test_model_order_among_equal_counts_unseen():
             assert lowest.activate(row) == highest.activate(row)
 
 
+def small_table_act(entries, row, lowest_first=True, empty_matches=False):
+    """An ACT on a table of (row, count) pairs. Returns the new table and the count of the row's entry."""
+    for index, (stored, count) in enumerate(entries):
+        if stored == row and (count or empty_matches):
+            return entries[:index] + ((row, count + 1),) + entries[index + 1:], count + 1
+    order = range(len(entries)) if lowest_first else reversed(range(len(entries)))
+    victim = min(order, key=lambda index: entries[index][1])
+    count = entries[victim][1] + 1
+    return entries[:victim] + ((row, count),) + entries[victim + 1:], count
+
+
+def test_model_order_and_empty_rule_unseen_exhaustive():
+    # Every reachable pair of small tables, one with the specified rules and one with the order among equal counts
+    # reversed, empty entries matching their stale row, or both, under every ACT and clear. The count returned by
+    # each ACT, and so every RFM-pending decision at any threshold, is the same in both.
+    variants = {"highest first": (False, False), "empty entries match": (True, True), "both": (False, True)}
+    for entries, rows, count_limit in ((3, 4, 4), (4, 4, 2)):
+        empty = tuple((0, 0) for _ in range(entries))
+        for name, (lowest_first, empty_matches) in variants.items():
+            seen = {(empty, empty)}
+            frontier = [(empty, empty)]
+            while frontier:
+                reference, variant = frontier.pop()
+                steps = [(tuple((row, 0) for row, _ in reference), tuple((row, 0) for row, _ in variant))]
+                for row in range(rows):
+                    next_reference, count = small_table_act(reference, row)
+                    next_variant, variant_count = small_table_act(variant, row, lowest_first, empty_matches)
+                    assert count == variant_count, f"{name}: ACT of row {row} on {reference} and {variant}"
+                    if count <= count_limit:
+                        steps.append((next_reference, next_variant))
+                for pair in steps:
+                    if pair not in seen:
+                        seen.add(pair)
+                        frontier.append(pair)
+            assert len(seen) > 1000, f"{name}: only {len(seen)} table pairs reached"
+
+
 def test_model_never_below_true_count():
     rng = random.Random(3)
     model = TrackerModel(threshold=1 << 13)
