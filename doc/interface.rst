@@ -315,7 +315,8 @@ offset     name              access fields
 0x128      SCRUB_POS         RW     [28:0] LINE, line address of the next scrub read
 0x12C      SCRUB_PASSES      RO     [15:0] walks wrapped to line 0, wrapping at 65,536
 0x200      PERF_CTRL         WO     [0] CLEAR, write 1 to clear every counter
-0x400+64p  PERF[p][c]        RO     counter c of partition p, low half at +8c, high half at +8c+4
+0x400+64p  PERF[p][c]        RW     counter c (0 to 4) of partition p, low half at +8c, high half at +8c+4
+0x428+64p  PERF[p][5]        RO     MAX_RD_LAT of partition p, low half at +0x28, high half at +0x2C
 ========== ================= ====== ===============================================================
 
 RW* registers take writes only while CTRL.ENABLE and STATUS.INIT_DONE are both low. CL must lie in 32 to 80 and CWL in 32 to 72.
@@ -332,8 +333,9 @@ POSTPONE_MAX resets to 4, PULLIN_MAX to 0 and RH_THRESHOLD to 4096. WINDOW_LEN r
 window to 128 cycles, ACT_COST and PRE_COST to 8, and LAG to 512. Each PART_CFG resets to weight 1, floor 0, ceiling 100, reserve
 0 and ACT limit 255.
 
-WO registers read as zero. Every register above 0x0FC resets to zero. Writes to RO registers and to counter
-words give PSLVERR, as do counter words with c above 5 and offsets 0x130 to 0x1FC, 0x204 to 0x3FC and from 0x800.
+WO registers read as zero. Every register above 0x0FC resets to zero. Writes to RO registers, MAX_RD_LAT words
+included, give PSLVERR. Counter words with c above 5 and offsets 0x130 to 0x1FC, 0x204 to 0x3FC and from 0x800 give
+PSLVERR on any access.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
 accounting-window boundary. A commit whose reserves add up to more than 60, or in which any partition's FLOOR_PCT
@@ -660,6 +662,20 @@ sample. Reading any high half returns the value latched by the most recent low-h
 to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter. Events within two cycles of
 the clear may be counted or lost. MAX_RD_LAT reads as a low half whose bits [15:0] hold the maximum, and reading it
 latches zero as the high half.
+
+Counters 0 to 4 can be preset, for example to restore a saved value:
+
+- Writing a high half stages bits [15:0] of the data as bits [47:32] of the next preset. One staged half serves
+  every counter, and it resets to zero.
+- Writing a low half loads the counter with the staged half in bits [47:32] and the written data in bits [31:0], and
+  returns the staged half to zero. Software writes the high half and then the low half of one counter, or the low
+  half alone for a value below 2^32.
+- The load happens in one cycle, a few cycles after the APB write. Events counted in that cycle are added to the
+  loaded value, and events counted before it are overwritten, so every event after the load is counted. Seen from
+  the ports, events within two cycles of the load may be counted or overwritten, as at a clear.
+- Counting goes on from the loaded value and wraps at 2^48 as usual.
+- A write changes neither the value latched for high-half reads nor any other counter. PERF_CTRL.CLEAR leaves the
+  staged half as it is.
 
 Patrol scrub
 ~~~~~~~~~~~~

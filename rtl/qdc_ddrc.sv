@@ -107,6 +107,7 @@ module qdc_ddrc
   qdc_log_clear_t         regs_log_clear;
   logic [ECC_COUNT_W-1:0] regs_log_threshold;
   logic                   regs_perf_clear;
+  qdc_regs_pkg::qdc_perf_load_t regs_perf_load;
   logic [APB_ADDR_W-1:0]  regs_perf_addr;
   logic                   regs_perf_sample;
   logic                   regs_perf_read_low;
@@ -142,6 +143,7 @@ module qdc_ddrc
     .regs_scrub_cfg_o      (regs_scrub_cfg),
     .scrub_regs_status_i   (scrub_regs_status),
     .regs_perf_clear_o     (regs_perf_clear),
+    .regs_perf_load_o      (regs_perf_load),
     .regs_perf_addr_o      (regs_perf_addr),
     .regs_perf_sample_o    (regs_perf_sample),
     .regs_perf_read_low_o  (regs_perf_read_low),
@@ -520,6 +522,7 @@ module qdc_ddrc
     .part_capped_i         (part_order.capped),
     .rb_perf_rd_lat_i      (rb_perf_rd_lat),
     .regs_perf_clear_i     (regs_perf_clear),
+    .regs_perf_load_i      (regs_perf_load),
     .regs_perf_addr_i      (regs_perf_addr),
     .regs_perf_sample_i    (regs_perf_sample),
     .regs_perf_read_low_i  (regs_perf_read_low),

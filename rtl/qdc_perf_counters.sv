@@ -2,35 +2,37 @@
 module qdc_perf_counters
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
+  import qdc_regs_pkg::*;
 (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
     // Only the two costs are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_cfg_t                     cfg_i,
+    input  qdc_cfg_t                        cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         acct_perf_window_end_i,
+    input  logic                            acct_perf_window_end_i,
     // accepted requests
-    input  logic                         fe_perf_rd_accept_i,
-    input  logic        [    PART_W-1:0] fe_perf_rd_part_i,
-    input  logic                         fe_perf_wr_accept_i,
-    input  logic        [    PART_W-1:0] fe_perf_wr_part_i,
+    input  logic                            fe_perf_rd_accept_i,
+    input  logic           [    PART_W-1:0] fe_perf_rd_part_i,
+    input  logic                            fe_perf_wr_accept_i,
+    input  logic           [    PART_W-1:0] fe_perf_wr_part_i,
     // issued commands
     // Slots, rows and columns of the issues are not counted.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  qdc_issue_t                   tc_issue_i            [NUM_LANE],
+    input  qdc_issue_t                      tc_issue_i            [NUM_LANE],
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic        [  NUM_PART-1:0] part_capped_i,
-    input  qdc_rd_lat_t                  rb_perf_rd_lat_i,
+    input  logic           [  NUM_PART-1:0] part_capped_i,
+    input  qdc_rd_lat_t                     rb_perf_rd_lat_i,
     // register access
-    input  logic                         regs_perf_clear_i,
+    input  logic                            regs_perf_clear_i,
+    input  qdc_perf_load_t                  regs_perf_load_i,
     // Only the partition, index and half bits of the offset are used.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [APB_ADDR_W-1:0] regs_perf_addr_i,
+    input  logic           [APB_ADDR_W-1:0] regs_perf_addr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                         regs_perf_sample_i,
-    input  logic                         regs_perf_read_low_i,
-    output logic        [APB_DATA_W-1:0] perf_regs_rdata_o
+    input  logic                            regs_perf_sample_i,
+    input  logic                            regs_perf_read_low_i,
+    output logic           [APB_DATA_W-1:0] perf_regs_rdata_o
 );
 
   localparam int unsigned COST_W = 8;
@@ -137,8 +139,11 @@ module qdc_perf_counters
   end
 
   // STAGE 2 COUNTERS
+  // A preset replaces the count it adds to, so events of its own cycle are kept.
   logic [NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q;
   logic [NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment;
+  logic [NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_base;
+  logic [NUM_PART-1:0][NUM_PERF-1:0]             load;
 
   always_comb begin
     for (int unsigned part = 0; part < NUM_PART; part++) begin
@@ -147,6 +152,12 @@ module qdc_perf_counters
       increment[part][PERF_DRAM_TIME] = PERF_W'(charge_s1_q[part]);
       increment[part][PERF_ACTS]      = PERF_W'(acts_s1_q[part]);
       increment[part][PERF_CAPPED]    = PERF_W'(capped_s1_q[part]);
+      for (int unsigned index = 0; index < NUM_PERF; index++) begin
+        load[part][index] = regs_perf_load_i.valid
+            && (regs_perf_load_i.part == PART_W'(part))
+            && (regs_perf_load_i.index == PERF_INDEX_W'(index));
+        count_base[part][index] = load[part][index] ? regs_perf_load_i.value : count_q[part][index];
+      end
     end
   end
 
@@ -158,7 +169,7 @@ module qdc_perf_counters
     end else begin
       for (int unsigned part = 0; part < NUM_PART; part++) begin
         for (int unsigned index = 0; index < NUM_PERF; index++) begin
-          count_q[part][index] <= count_q[part][index] + increment[part][index];
+          count_q[part][index] <= count_base[part][index] + increment[part][index];
         end
       end
     end

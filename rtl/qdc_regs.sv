@@ -42,11 +42,12 @@ module qdc_regs
     input  qdc_scrub_status_t scrub_regs_status_i,
 
     // Counters
-    output logic                  regs_perf_clear_o,
-    output logic [APB_ADDR_W-1:0] regs_perf_addr_o,
-    output logic                  regs_perf_sample_o,
-    output logic                  regs_perf_read_low_o,
-    input  logic [APB_DATA_W-1:0] perf_regs_rdata_i,
+    output logic                                          regs_perf_clear_o,
+    output qdc_regs_pkg::qdc_perf_load_t                  regs_perf_load_o,
+    output logic                         [APB_ADDR_W-1:0] regs_perf_addr_o,
+    output logic                                          regs_perf_sample_o,
+    output logic                                          regs_perf_read_low_o,
+    input  logic                         [APB_DATA_W-1:0] perf_regs_rdata_i,
 
     output qdc_cfg_t      cfg_o,
     output qdc_part_cfg_t part_cfg_o[NUM_PART],
@@ -219,6 +220,7 @@ module qdc_regs
       .regs_scrub_cfg_o       (regs_scrub_cfg_o),
       .scrub_regs_status_i    (scrub_regs_status_i),
       .regs_perf_clear_o      (regs_perf_clear_o),
+      .regs_perf_load_o       (regs_perf_load_o),
       .perf_regs_rdata_i      (perf_regs_rdata_i),
       .irq_o                  (irq_o)
   );

@@ -31,8 +31,9 @@ module qdc_regs_obs
     input  qdc_scrub_status_t scrub_regs_status_i,
 
     // Counters
-    output logic                  regs_perf_clear_o,
-    input  logic [APB_DATA_W-1:0] perf_regs_rdata_i,
+    output logic                            regs_perf_clear_o,
+    output qdc_perf_load_t                  regs_perf_load_o,
+    input  logic           [APB_DATA_W-1:0] perf_regs_rdata_i,
 
     output logic irq_o
 );
@@ -48,8 +49,13 @@ module qdc_regs_obs
   logic wr_scrub_interval;
   logic wr_scrub_pos;
   logic wr_perf_ctrl;
+  logic is_counter;
+  logic wr_perf_low;
+  logic wr_perf_high;
 
   assign is_perf = perf_mapped(apb_regs_addr_i);
+  assign is_counter = is_perf
+      && (apb_regs_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W] < PERF_INDEX_W'(NUM_PERF));
 
   always_comb begin
     hit_o     = 1'b1;
@@ -63,7 +69,7 @@ module qdc_regs_obs
       REG_SCRUB_PASSES: read_only = 1'b1;
       default: begin
         hit_o     = is_perf;
-        read_only = is_perf;
+        read_only = is_perf && !is_counter;
       end
     endcase
   end
@@ -78,6 +84,8 @@ module qdc_regs_obs
   assign wr_scrub_interval = write_i && (apb_regs_addr_i == REG_SCRUB_INTERVAL);
   assign wr_scrub_pos = write_i && (apb_regs_addr_i == REG_SCRUB_POS);
   assign wr_perf_ctrl = write_i && (apb_regs_addr_i == REG_PERF_CTRL);
+  assign wr_perf_low = write_i && is_counter && !apb_regs_addr_i[PERF_HALF_BIT];
+  assign wr_perf_high = write_i && is_counter && apb_regs_addr_i[PERF_HALF_BIT];
 
   // INTERRUPTS
   logic [NUM_INT-1:0] int_status_q;
@@ -141,6 +149,33 @@ module qdc_regs_obs
           ue_log: wr_log_clear && wdata_log_clear.ue_log
       };
       perf_clear_q <= wr_perf_ctrl && apb_regs_wdata_i[0];
+    end
+  end
+
+  // COUNTER PRESET
+  // A high-half write only stages bits [47:32]. The low-half write that follows
+  // loads the counter with both halves and returns the staged half to zero.
+  localparam int unsigned PRESET_HIGH_W = PERF_W - APB_DATA_W;
+
+  logic           [PRESET_HIGH_W-1:0] preset_high_q;
+  qdc_perf_load_t                     perf_load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      preset_high_q <= '0;
+      perf_load_q   <= '0;
+    end else begin
+      perf_load_q.valid <= wr_perf_low;
+      if (wr_perf_high) begin
+        preset_high_q <= apb_regs_wdata_i[PRESET_HIGH_W-1:0];
+      end else if (wr_perf_low) begin
+        preset_high_q <= '0;
+      end
+      if (wr_perf_low) begin
+        perf_load_q.part  <= apb_regs_addr_i[PERF_PART_LSB+:PART_W];
+        perf_load_q.index <= apb_regs_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W];
+        perf_load_q.value <= {preset_high_q, apb_regs_wdata_i};
+      end
     end
   end
 
@@ -233,6 +268,7 @@ module qdc_regs_obs
   assign regs_log_clear_o = log_clear_q;
   assign regs_log_threshold_o = ce_threshold_q;
   assign regs_perf_clear_o = perf_clear_q;
+  assign regs_perf_load_o = perf_load_q;
   assign regs_scrub_cfg_o = '{
           enable: scrub_enable_q,
           interval: scrub_interval_q,

@@ -170,6 +170,15 @@ package qdc_regs_pkg;
     logic [SCRUB_PASSES_W-1:0]            passes;
   } scrub_passes_reg_t;
 
+  // COUNTER PRESET
+  // A low-half write of counter c of partition p loads the whole counter in one cycle.
+  typedef struct packed {
+    logic                    valid;
+    logic [PART_W-1:0]       part;
+    logic [PERF_INDEX_W-1:0] index;
+    logic [PERF_W-1:0]       value;
+  } qdc_perf_load_t;
+
   // LIMITS AND RESET VALUES
   localparam int unsigned WINDOW_LEN_MIN = 256;
   localparam int unsigned ACT_WINDOW_MIN = 16;

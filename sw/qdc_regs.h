@@ -46,7 +46,9 @@
 #define QDC_REG_PERF_CTRL        0x200u
 #define QDC_REG_PERF_BASE        0x400u
 
-/* Counter c of partition p, low half; the high half is 4 bytes above */
+/* Counter c of partition p, low half; the high half is 4 bytes above. Counters 0 to 4 take writes: a high-half
+   write stages bits [47:32] for every counter, and the next low-half write loads the counter and returns the
+   staged half to zero. */
 #define QDC_PERF_READS           0u
 #define QDC_PERF_WRITES          1u
 #define QDC_PERF_DRAM_TIME       2u
@@ -383,7 +385,13 @@
 #define QDC_PERF_CTRL_CLEAR_WIDTH      1u
 #define QDC_PERF_CTRL_CLEAR_MASK       QDC_FIELD(QDC_PERF_CTRL_CLEAR)
 
-/* PERF(p, QDC_PERF_MAX_RD_LAT), cycles from AR to R, saturating */
+/* High half of a counter: bits [47:32] read as latched by the last low-half read, or written as the staged
+   half of the next preset */
+#define QDC_PERF_HIGH_SHIFT            0u
+#define QDC_PERF_HIGH_WIDTH            16u
+#define QDC_PERF_HIGH_MASK             QDC_FIELD(QDC_PERF_HIGH)
+
+/* PERF(p, QDC_PERF_MAX_RD_LAT), cycles from AR to R, saturating, read only */
 #define QDC_PERF_MAX_RD_LAT_SHIFT      0u
 #define QDC_PERF_MAX_RD_LAT_WIDTH      16u
 #define QDC_PERF_MAX_RD_LAT_MASK       QDC_FIELD(QDC_PERF_MAX_RD_LAT)

@@ -14,6 +14,7 @@ bind qdc_perf_counters qdc_perf_counters_checker u_qdc_perf_counters_checker (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
     .regs_perf_clear_i   (regs_perf_clear_i),
+    .regs_perf_load_i    (regs_perf_load_i),
     .regs_perf_addr_i    (regs_perf_addr_i),
     .regs_perf_sample_i  (regs_perf_sample_i),
     .regs_perf_read_low_i(regs_perf_read_low_i),

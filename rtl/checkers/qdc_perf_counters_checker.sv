@@ -4,18 +4,20 @@
 module qdc_perf_counters_checker
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
+  import qdc_regs_pkg::*;
 (
-    input logic                                                   clk_i,
-    input logic                                                   rst_ni,
-    input logic                                                   regs_perf_clear_i,
-    input logic        [APB_ADDR_W-1:0]                           regs_perf_addr_i,
-    input logic                                                   regs_perf_sample_i,
-    input logic                                                   regs_perf_read_low_i,
-    input logic        [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q,
-    input logic        [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment,
-    input logic        [    PERF_W-1:0]                           select_q,
-    input qdc_rd_lat_t                                            rb_perf_rd_lat_i,
-    input logic        [  NUM_PART-1:0][RD_LAT_W-1:0]             max_rd_lat_q
+    input logic                                                      clk_i,
+    input logic                                                      rst_ni,
+    input logic                                                      regs_perf_clear_i,
+    input qdc_perf_load_t                                            regs_perf_load_i,
+    input logic           [APB_ADDR_W-1:0]                           regs_perf_addr_i,
+    input logic                                                      regs_perf_sample_i,
+    input logic                                                      regs_perf_read_low_i,
+    input logic           [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] count_q,
+    input logic           [  NUM_PART-1:0][NUM_PERF-1:0][PERF_W-1:0] increment,
+    input logic           [    PERF_W-1:0]                           select_q,
+    input qdc_rd_lat_t                                               rb_perf_rd_lat_i,
+    input logic           [  NUM_PART-1:0][RD_LAT_W-1:0]             max_rd_lat_q
 );
 
   // START OF CHECKS
@@ -35,13 +37,33 @@ module qdc_perf_counters_checker
   localparam int unsigned CHARGE_MAX = 8 + 2 * 255;
 
   // COUNTS
+  logic [NUM_PART-1:0][NUM_PERF-1:0] loaded;
+
+  always_comb begin
+    for (int unsigned part = 0; part < NUM_PART; part++) begin
+      for (int unsigned index = 0; index < NUM_PERF; index++) begin
+        loaded[part][index] = regs_perf_load_i.valid && (regs_perf_load_i.part == PART_W'(part))
+            && (regs_perf_load_i.index == PERF_INDEX_W'(index));
+      end
+    end
+  end
+
   for (genvar part = 0; part < NUM_PART; part++) begin : g_part
     for (genvar index = 0; index < NUM_PERF; index++) begin : g_index
       a_counts_increment :
       assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-        !regs_perf_clear_i |=> count_q[part][index] ==
+        (!regs_perf_clear_i && !loaded[part][index]) |=> count_q[part][index] ==
             $past(
           count_q[part][index]
+      ) + $past(
+          increment[part][index]
+      ));
+
+      a_preset_adds_its_cycle :
+      assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        (!regs_perf_clear_i && loaded[part][index]) |=> count_q[part][index] ==
+            $past(
+          regs_perf_load_i.value
       ) + $past(
           increment[part][index]
       ));
@@ -56,6 +78,14 @@ module qdc_perf_counters_checker
       (increment[part][PERF_READS] <= 1) && (increment[part][PERF_WRITES] <= 1) &&
           (increment[part][PERF_ACTS] <= 2) && (increment[part][PERF_CAPPED] <= 1));
   end
+
+  a_preset_names_a_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    regs_perf_load_i.valid |-> regs_perf_load_i.index < PERF_INDEX_W'(NUM_PERF));
+
+  a_preset_apart_from_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    !(regs_perf_load_i.valid && regs_perf_clear_i));
 
   a_clear_zeroes :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)

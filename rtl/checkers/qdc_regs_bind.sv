@@ -71,5 +71,6 @@ bind qdc_regs_obs qdc_regs_obs_checker u_qdc_regs_obs_checker (
     .ue_event_i             (ue_event_i),
     .poisoned_fill_i        (poisoned_fill_i),
     .irq_o                  (irq_o),
-    .regs_scrub_cfg_o       (regs_scrub_cfg_o)
+    .regs_scrub_cfg_o       (regs_scrub_cfg_o),
+    .regs_perf_load_o       (regs_perf_load_o)
 );

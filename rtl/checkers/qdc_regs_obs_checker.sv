@@ -2,6 +2,7 @@
 module qdc_regs_obs_checker
   import qdc_pkg::*;
   import qdc_obs_pkg::*;
+  import qdc_regs_pkg::*;
 (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -15,7 +16,8 @@ module qdc_regs_obs_checker
     input logic                            ue_event_i,
     input logic                            poisoned_fill_i,
     input logic                            irq_o,
-    input qdc_scrub_cfg_t                  regs_scrub_cfg_o
+    input qdc_scrub_cfg_t                  regs_scrub_cfg_o,
+    input qdc_perf_load_t                  regs_perf_load_o
 );
 
   // START OF CHECKS
@@ -81,6 +83,35 @@ module qdc_regs_obs_checker
   ) && $stable(
       regs_scrub_cfg_o.interval
   ));
+
+  // COUNTER PRESET
+  // One load per legal low-half write of a counter, naming that counter
+  logic counter_low_write;
+
+  assign counter_low_write = write_i && perf_mapped(
+      apb_regs_addr_i
+  ) && (apb_regs_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W] < PERF_INDEX_W'(NUM_PERF)) &&
+      !apb_regs_addr_i[PERF_HALF_BIT];
+
+  a_preset_from_low_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    regs_perf_load_o.valid == $past(
+      counter_low_write
+  ));
+
+  a_preset_names_written_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    counter_low_write |=> regs_perf_load_o.part == $past(
+      apb_regs_addr_i[PERF_PART_LSB+:PART_W]
+  ) && regs_perf_load_o.index == $past(
+      apb_regs_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W]
+  ));
+
+  a_max_latency_refuses_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) (perf_mapped(
+      apb_regs_addr_i
+  ) && apb_regs_addr_i[PERF_INDEX_LSB+:PERF_INDEX_W] == PERF_INDEX_W'(PERF_MAX_RD_LAT)) |-> hit_o &&
+      write_error_o);
 
   // DECODE
   a_write_only_to_legal_offset :

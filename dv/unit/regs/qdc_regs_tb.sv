@@ -65,24 +65,25 @@ module qdc_regs_tb
     output logic                                      irq
 );
 
-  logic                                rst_core_n;
-  qdc_cfg_t                            cfg_struct;
-  qdc_part_cfg_t                       part_cfg_array        [NUM_PART];
+  logic                                           rst_core_n;
+  qdc_cfg_t                                       cfg_struct;
+  qdc_part_cfg_t                                  part_cfg_array        [NUM_PART];
 
-  qdc_log_t                            log_regs;
-  logic                                log_regs_ce_threshold;
-  qdc_log_clear_t                      regs_log_clear;
-  logic              [ECC_COUNT_W-1:0] regs_log_threshold;
-  logic                                regs_perf_clear;
-  logic              [ APB_ADDR_W-1:0] regs_perf_addr;
-  logic                                regs_perf_sample;
-  logic                                regs_perf_read_low;
-  logic              [ APB_DATA_W-1:0] perf_regs_rdata;
-  qdc_dec_out_t                        dec_out;
-  qdc_issue_t                          issue                 [NUM_LANE];
-  qdc_rd_lat_t                         rb_perf_rd_lat;
-  qdc_scrub_cfg_t                      regs_scrub_cfg;
-  qdc_scrub_status_t                   scrub_regs_status;
+  qdc_log_t                                       log_regs;
+  logic                                           log_regs_ce_threshold;
+  qdc_log_clear_t                                 regs_log_clear;
+  logic                         [ECC_COUNT_W-1:0] regs_log_threshold;
+  logic                                           regs_perf_clear;
+  qdc_regs_pkg::qdc_perf_load_t                   regs_perf_load;
+  logic                         [ APB_ADDR_W-1:0] regs_perf_addr;
+  logic                                           regs_perf_sample;
+  logic                                           regs_perf_read_low;
+  logic                         [ APB_DATA_W-1:0] perf_regs_rdata;
+  qdc_dec_out_t                                   dec_out;
+  qdc_issue_t                                     issue                 [NUM_LANE];
+  qdc_rd_lat_t                                    rb_perf_rd_lat;
+  qdc_scrub_cfg_t                                 regs_scrub_cfg;
+  qdc_scrub_status_t                              scrub_regs_status;
 
   qdc_reset_sync u_core_reset_sync (
       .clk_i (clk),
@@ -117,6 +118,7 @@ module qdc_regs_tb
       .regs_scrub_cfg_o       (regs_scrub_cfg),
       .scrub_regs_status_i    (scrub_regs_status),
       .regs_perf_clear_o      (regs_perf_clear),
+      .regs_perf_load_o       (regs_perf_load),
       .regs_perf_addr_o       (regs_perf_addr),
       .regs_perf_sample_o     (regs_perf_sample),
       .regs_perf_read_low_o   (regs_perf_read_low),
@@ -209,6 +211,7 @@ module qdc_regs_tb
       .part_capped_i         (capped),
       .rb_perf_rd_lat_i      (rb_perf_rd_lat),
       .regs_perf_clear_i     (regs_perf_clear),
+      .regs_perf_load_i      (regs_perf_load),
       .regs_perf_addr_i      (regs_perf_addr),
       .regs_perf_sample_i    (regs_perf_sample),
       .regs_perf_read_low_i  (regs_perf_read_low),

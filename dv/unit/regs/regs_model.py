@@ -279,11 +279,12 @@ class ErrorLog:
 
 
 class PerfCounters:
-    """Per-partition counters and the high-half snapshot."""
+    """Per-partition counters, the high-half snapshot and the staged preset half."""
 
     def __init__(self):
         self.clear()
         self.high = 0
+        self.preset_high = 0
 
     def clear(self):
         self.counts = [[0] * len(PERF_NAMES) for _ in range(NUM_PART)]
@@ -320,6 +321,17 @@ class PerfCounters:
         for part in range(NUM_PART):
             if capped >> part & 1:
                 self.add(part, "capped", 1)
+
+    def write(self, part, index, high, data):
+        """A counter word write. Returns True when PSLVERR is expected."""
+        if index == PERF_MAX_RD_LAT:
+            return True
+        if high:
+            self.preset_high = data & 0xFFFF
+        else:
+            self.counts[part][index] = self.preset_high << 32 | data
+            self.preset_high = 0
+        return False
 
     def read(self, part, index, high):
         if high:
@@ -428,8 +440,9 @@ class RegModel:
     def write(self, offset, data, strb=0xF):
         """Apply a write; return True when PSLVERR is expected."""
         reg = BY_OFFSET.get(offset)
-        if perf_decode(offset) is not None:
-            return True
+        counter = perf_decode(offset)
+        if counter is not None:
+            return strb != 0xF or self.perf.write(*counter, data)
         if reg is None or strb != 0xF or reg.access == "RO":
             return True
         if reg.name == "SCHED_WM" and not sched_wm_legal(data):

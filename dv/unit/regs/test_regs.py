@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Event, FallingEdge, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbHost
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -20,6 +20,7 @@ PERF_INPUTS = ("rd_accept", "rd_part", "wr_accept", "wr_part", "capped", "issue_
 LATENCY_INPUTS = ("ar_handshake", "alloc_valid", "alloc_idx", "r_done", "r_done_idx", "r_done_part")
 SCRUB_INPUTS = ("scrub_step", "scrub_passes")
 NUM_LANE = 4
+PERF_LOAD_VALID_BIT = 4 + 3 + 48  # top bit of the packed preset struct
 CLK_PS = 3080
 PCLK_PS = int(os.environ.get("QDC_PCLK_PS", "10000"))
 SEED = int(os.environ.get("QDC_SEED", "1"))
@@ -563,8 +564,9 @@ async def partition_counters(dut):
     await run_perf(env, rng, 300)
     await read_counters(env)
 
-    # Writes to counters fail, the clear zeroes every counter
-    assert await env.write(rm.perf_offset(4, 2), 0)
+    # Writes to the maximum fail, the clear zeroes every counter
+    assert await env.write(rm.perf_offset(4, rm.PERF_MAX_RD_LAT), 0)
+    assert await env.write(rm.perf_offset(4, rm.PERF_MAX_RD_LAT, high=True), 0)
     await env.write(rm.BY_NAME["PERF_CTRL"].offset, 0)
     await env.read(rm.perf_offset(4, 2))
     await env.write(rm.BY_NAME["PERF_CTRL"].offset, 1)
@@ -578,23 +580,11 @@ async def counter_snapshot(dut):
     await env.reset_both()
     part, index = 5, rm.PERF_NAMES.index("dram_time")
 
-    # Start one counter just below a carry into the high half. The preload is
-    # no design step, so the counter checker is paused around it.
+    # Start one counter just below a carry into the high half
     start = (0x1234 << 32) | 0xFFFF_FF00
-    counts = dut.u_perf_counters.count_q
-    checks_on = dut.u_perf_counters.u_qdc_perf_counters_checker.checks_on
-    position = (part * len(rm.PERF_NAMES) + index) * rm.PERF_WIDTH
-    await ClockCycles(dut.clk, 5)
-    await FallingEdge(dut.clk)
-    checks_on.value = 0
-    value = int(counts.value)
-    value &= ~(((1 << rm.PERF_WIDTH) - 1) << position)
-    counts.value = value | (start << position)
-    env.model.perf.counts[part][index] = start
-    await ClockCycles(dut.clk, 3)
-    await FallingEdge(dut.clk)
-    assert (int(counts.value) >> position) & ((1 << rm.PERF_WIDTH) - 1) == start
-    checks_on.value = 1
+    await env.write(rm.perf_offset(part, index, high=True), start >> 32)
+    await env.write(rm.perf_offset(part, index), start & 0xFFFF_FFFF)
+    assert env.model.perf.counts[part][index] == start
 
     # The high half read after the carry still belongs to the low half read before it
     await env.read(rm.perf_offset(part, index))
@@ -615,6 +605,124 @@ async def counter_snapshot(dut):
     await env.read(rm.perf_offset(part, index, high=True))
     await env.read(rm.perf_offset(0, 0))
     await env.read(rm.perf_offset(part, index, high=True))
+
+
+async def preset(env, part, index, value):
+    await env.write(rm.perf_offset(part, index, high=True), value >> 32)
+    await env.write(rm.perf_offset(part, index), value & 0xFFFF_FFFF)
+
+
+async def drive_column_commands(env, part, cycles):
+    """One charged RD of the partition per cycle, 8 DRAM clocks each."""
+    dut = env.dut
+    for _ in range(cycles):
+        await FallingEdge(dut.clk)
+        events = {"rd": part, "wr": None, "capped": 0, "lanes": [(0, rm.CMD_RD, part, 0, 0, 0)]}
+        drive_perf(dut, events)
+        env.model.perf.cycle(events["rd"], None, events["lanes"], 0, **env.model.costs())
+    await FallingEdge(dut.clk)
+    drive_perf(dut, {"rd": None, "wr": None, "capped": 0, "lanes": []})
+    await ClockCycles(dut.clk, 4)
+
+
+@cocotb.test()
+async def counter_preset(dut):
+    env = Env(dut)
+    await env.reset_both()
+    reads, dram_time = rm.PERF_NAMES.index("reads"), rm.PERF_NAMES.index("dram_time")
+
+    # Both halves, then counting on from the preset across bit 32 and across the wrap at 2^48
+    await preset(env, 3, reads, (0x00AB << 32) | 0xFFFF_FFF0)
+    await preset(env, 3, dram_time, (1 << 48) - 0x40)
+    await drive_column_commands(env, 3, 20)
+    assert env.model.perf.counts[3][reads] == (0x00AC << 32) | 0x4
+    assert env.model.perf.counts[3][dram_time] == 20 * rm.RD_WR_COST - 0x40
+    await read_counters(env)
+
+    # A low half alone loads a value below 2^32, because the staged half returns to zero
+    await env.write(rm.perf_offset(3, reads), 0x55)
+    await env.read(rm.perf_offset(3, reads))
+    assert await env.read(rm.perf_offset(3, reads, high=True)) == 0
+
+    # The staged half is shared, and the next low-half write of any counter takes it
+    await env.write(rm.perf_offset(9, rm.PERF_NAMES.index("capped"), high=True), 0xFFFF_0077)
+    await env.write(rm.perf_offset(12, rm.PERF_NAMES.index("acts")), 0x1000)
+    assert env.model.perf.counts[12][rm.PERF_NAMES.index("acts")] == (0x77 << 32) | 0x1000
+    await env.write(rm.perf_offset(12, rm.PERF_NAMES.index("writes")), 0x2000)
+    await read_counters(env)
+
+    # Writes leave the read snapshot alone
+    await env.read(rm.perf_offset(3, dram_time))
+    await preset(env, 7, reads, 0x4321_0000_0001)
+    await env.write(rm.perf_offset(3, dram_time, high=True), 0x9)
+    await env.read(rm.perf_offset(3, dram_time, high=True))
+    await env.write(rm.perf_offset(3, dram_time), 0)
+    await env.read(rm.perf_offset(7, reads, high=True))
+
+    # Partial strobes, the maximum and the holes refuse writes and change nothing
+    assert await env.write(rm.perf_offset(7, reads), 0x1, strb=0x3)
+    assert await env.write(rm.perf_offset(7, reads, high=True), 0x1, strb=0x1)
+    assert await env.write(rm.perf_offset(7, rm.PERF_MAX_RD_LAT), 0x1)
+    for hole in (6, 7):
+        assert await env.write(rm.PERF_BASE + 64 * 7 + 8 * hole, 0x1)
+    await env.write(rm.perf_offset(7, reads), 0x2)
+    await read_counters(env)
+
+    # CLEAR zeroes a preset counter
+    await env.write(rm.BY_NAME["PERF_CTRL"].offset, 1)
+    await read_counters(env)
+
+
+@cocotb.test()
+async def counter_preset_meets_events(dut):
+    """Events counted in the cycle of the load add to the loaded value, and earlier ones are overwritten."""
+    env = Env(dut)
+    await env.reset_both()
+    await ClockCycles(dut.clk, 4)  # the core reset leaves its synchronizer
+    rng = random.Random(SEED + 31)
+    part, reads, dram_time = 6, rm.PERF_NAMES.index("reads"), rm.PERF_NAMES.index("dram_time")
+    load = dut.regs_perf_load
+    for trial in range(6):
+        value = rng.getrandbits(48)
+        driven = []  # partitions with a READS event and their charge, by cycle
+        stop = Event()
+        loads = []
+
+        async def events():
+            cycle = 0
+            while not stop.is_set():
+                await FallingEdge(dut.clk)
+                if int(load.value) >> PERF_LOAD_VALID_BIT & 1:
+                    loads.append(cycle)
+                hit = rng.random() < 0.7
+                drive_perf(dut, {"rd": part if hit else None, "wr": None, "capped": 0,
+                                 "lanes": [(0, rm.CMD_RD, part, 0, 0, 0)] if hit else []})
+                driven.append(hit)
+                cycle += 1
+            await FallingEdge(dut.clk)
+            drive_perf(dut, {"rd": None, "wr": None, "capped": 0, "lanes": []})
+
+        runner = cocotb.start_soon(events())
+        await ClockCycles(dut.clk, rng.randrange(1, 12))
+        before = list(env.model.perf.counts[part])
+        await preset(env, part, reads, value)
+        await ClockCycles(dut.clk, rng.randrange(1, 12))
+        stop.set()
+        await runner
+        await ClockCycles(dut.clk, 4)
+
+        # The load is seen in cycle L, and the events of cycle L - 1 are the ones counted with it
+        assert len(loads) == 1, f"trial {trial}: {len(loads)} loads seen"
+        first = loads[0] - 1
+        expected = (value + sum(driven[first:])) % (1 << rm.PERF_WIDTH)
+        counted_time = (before[dram_time] + rm.RD_WR_COST * sum(driven)) % (1 << rm.PERF_WIDTH)
+        env.model.perf.counts[part][reads] = expected
+        env.model.perf.counts[part][dram_time] = counted_time
+        assert 0 < sum(driven[first:]) < sum(driven), f"trial {trial}: no events on both sides of the load"
+        await env.read(rm.perf_offset(part, reads))
+        await env.read(rm.perf_offset(part, reads, high=True))
+        await env.read(rm.perf_offset(part, dram_time))
+        await env.read(rm.perf_offset(part, dram_time, high=True))
 
 
 # PATROL SCRUB REGISTER TESTS
