@@ -125,6 +125,7 @@ TESTS = {
         "test_max_read_latency",
         "test_max_read_latency_saturates",
         "test_counter_registers",
+        "test_counter_preset_crosses_halves",
     ],
     "test_progress": [
         "test_progress_writes_at_lowest_virtual_time",

@@ -274,6 +274,16 @@ async def read_counter(env, part, counter):
     return low | (high & 0xFFFF) << 32, high
 
 
+async def preset_counter(env, part, counter, value):
+    """High half, then low half. Returns the cycles in which the low-half write started and ended."""
+    error, _ = await apb_transfer(env, perf_high(part, counter), True, value >> 32)
+    assert not error, f"preset of PERF[{part}][{counter}]: high half gave PSLVERR"
+    issued = env.cycle
+    error, _ = await apb_transfer(env, perf_low(part, counter), True, value & 0xFFFF_FFFF)
+    assert not error, f"preset of PERF[{part}][{counter}]: low half gave PSLVERR"
+    return issued, env.cycle
+
+
 async def read_counters(env, parts=range(NUM_PART), counters=range(CAPPED + 1)):
     """{part: {counter: value}}, checking that every high half holds only bits [15:0]."""
     values = {}

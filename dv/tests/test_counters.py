@@ -18,6 +18,7 @@ from qdc_tb.obs_model import (
     READS,
     REG_PERF_CTRL,
     WRITES,
+    COUNTER_MASK,
     BankCharges,
     apb_read,
     apb_transfer,
@@ -25,6 +26,7 @@ from qdc_tb.obs_model import (
     max_read_latency,
     perf_high,
     perf_low,
+    preset_counter,
     read_counter,
     read_counters,
     start_env,
@@ -415,6 +417,72 @@ async def test_max_read_latency_saturates(dut):
         assert value == MAX_RD_LAT_LIMIT, f"MAX_RD_LAT of partition {read['part']} is {value}"
 
 
+# PRESET
+
+
+@cocotb.test()
+async def test_counter_preset_crosses_halves(dut):
+    """Counters preset just under 2^32 and 2^48 count across bit 32 and wrap, with both halves as the model gives."""
+    env = await start_env(dut, Config(idle_timeout=IDLE_TIMEOUT), acct=COSTS, seed=SEED)
+    rng = random.Random(SEED + 1400)
+    env.set_backpressure(r_ready_percent=80, b_ready_percent=80)
+
+    # Each margin is well under what 400 operations give a partition, so every preset counter crosses its boundary
+    margins = {READS: 6, WRITES: 6, DRAM_TIME: 120, ACTS: 3, CAPPED: 1}
+    tops = {1: 1 << 32, 3: 1 << 32, 7: 1 << 32, 4: 1 << 48, 10: 1 << 48}
+    presets = {part: {counter: top - margin for counter, margin in margins.items()} for part, top in tops.items()}
+    presets[12] = dict.fromkeys(margins, COUNTER_MASK)  # no traffic, so every bit stays set
+    presets[2] = {READS: (1 << 32) - 1, WRITES: 0x1_0000_0000}  # error requests only
+    for part, values in presets.items():
+        for counter, value in values.items():
+            await preset_counter(env, part, counter, value)
+    first = env.cycle
+    seen = await read_counters(env, parts=sorted(presets))
+    compare(seen, {part: {counter: presets[part].get(counter, 0) for counter in seen[part]} for part in seen},
+            "after the presets")
+
+    await owned_traffic(env, rng, 400)
+    await quiet(env)
+    counted, _ = expected_counts(env, first)
+    expected = {part: {counter: (presets.get(part, {}).get(counter, 0) + counted[part][counter]) & COUNTER_MASK
+                       for counter in range(CAPPED + 1)} for part in range(NUM_PART)}
+    for part, top in tops.items():
+        for counter in (READS, WRITES, DRAM_TIME, ACTS):
+            assert counted[part][counter] >= margins[counter], \
+                f"stimulus: PERF[{part}][{counter}] counted {counted[part][counter]}, short of its boundary"
+    seen = await read_counters(env)
+    compare(seen, expected, "after traffic across the boundaries")
+    cocotb.log.info("after the crossing: %s", {part: {counter: hex(value) for counter, value in seen[part].items()}
+                                                for part in sorted(tops)})
+
+    # A preset under traffic: events well before the load are overwritten and events well after it are counted
+    before = len(env.accepted)
+    traffic = cocotb.start_soon(owned_traffic(env, rng, 300))
+    while len(env.accepted) < before + 150:
+        await env.cycles(1)
+    value = (1 << 32) - 3
+    brackets = {}
+    for part in (1, 3):
+        brackets[part] = await preset_counter(env, part, READS, value)
+    await traffic
+    await quiet(env)
+    seen = await read_counters(env)
+    for part, (issued, answered) in brackets.items():
+        latest, _ = expected_counts(env, answered + CLEAR_MARGIN)
+        earliest, _ = expected_counts(env, issued - CLEAR_MARGIN)
+        least, most = value + latest[part][READS], value + earliest[part][READS]
+        assert least > value, f"stimulus: no read of partition {part} after its preset"
+        assert least <= seen[part][READS] <= most, \
+            f"READS of partition {part} preset under traffic: {seen[part][READS]:#x}, expected {least:#x} to {most:#x}"
+        expected[part][READS] = seen[part][READS]
+    counted, _ = expected_counts(env, first)
+    for part in range(NUM_PART):
+        for counter in range(CAPPED + 1):
+            if not (part in brackets and counter == READS):
+                expected[part][counter] = (presets.get(part, {}).get(counter, 0) + counted[part][counter]) & COUNTER_MASK
+    compare(seen, expected, "after a preset under traffic")
+
+
 # READ RULE AND REGISTER MAP
 
 
@@ -454,9 +522,12 @@ async def test_counter_registers(dut):
             for addr in (perf_low(part, counter), perf_high(part, counter)):
                 error, _ = await apb_transfer(env, addr, False)
                 assert error, f"read of counter word {addr:#x} (c = {counter}) without PSLVERR"
-        for counter in range(CAPPED + 1):
+        for addr in (perf_low(part, MAX_RD_LAT), perf_high(part, MAX_RD_LAT)):
+            error, _ = await apb_transfer(env, addr, True, 0x1234)
+            assert error, f"write to MAX_RD_LAT word {addr:#x} without PSLVERR"
+        for counter in range(CAPPED + 2, NUM_COUNTER_WORDS):
             error, _ = await apb_transfer(env, perf_low(part, counter), True, 0x1234)
-            assert error, f"write to counter word {perf_low(part, counter):#x} without PSLVERR"
+            assert error, f"write to counter word {perf_low(part, counter):#x} (c = {counter}) without PSLVERR"
     for addr in (0x130, 0x1FC, 0x204, 0x3FC, 0x800, 0xFFC):
         error, _ = await apb_transfer(env, addr, False)
         assert error, f"read of reserved offset {addr:#x} without PSLVERR"
