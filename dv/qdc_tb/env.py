@@ -900,23 +900,35 @@ class ReadResponder:
     """Answers every RD on lane 0 with one fixed burst at its due cycle, for runs without the device model."""
 
     def __init__(self, dut, timing, burst):
-        self.dut = dut
         self.timing = timing
         self.due = deque()
         self.bursts = 0
+        self.cmd_valid = dut.phy_cmd_valid
+        self.cmd_code = dut.phy_cmd_code
+        self.cmd_slot = dut.phy_cmd_slot
+        self.rddata_valid = dut.phy_rddata_valid
+        self.rddata_valid.value = 0
+        self.driven = 0
         dut.phy_rddata.value = burst
 
     def step(self, cycle):
-        """Call once after each rising edge. cycle is the number of the cycle that starts."""
-        dut = self.dut
-        if value_of(dut.phy_cmd_valid) & 1 and value_of(dut.phy_cmd_code) & 0xF == CMD_RD:
-            slot = value_of(dut.phy_cmd_slot) & 7
-            self.due.append(cycle - 1 + (slot + self.timing.cl) // 8 + self.timing.phy_rd_lat)
-        if self.due and self.due[0] < cycle:
-            raise AssertionError(f"read burst due in cycle {self.due[0]} missed")
-        if self.due and self.due[0] == cycle:
-            self.due.popleft()
-            dut.phy_rddata_valid.value = 1
-            self.bursts += 1
-        else:
-            dut.phy_rddata_valid.value = 0
+        """Call once after each rising edge. cycle is the number of the cycle that starts.
+
+        Only lane 0 carries RDs, and the burst never changes, so the command fields are read only for a valid lane 0
+        and the valid input is written only when it changes.
+        """
+        due = self.due
+        if value_of(self.cmd_valid) & 1 and value_of(self.cmd_code) & 0xF == CMD_RD:
+            slot = value_of(self.cmd_slot) & 7
+            due.append(cycle - 1 + (slot + self.timing.cl) // 8 + self.timing.phy_rd_lat)
+        drive = 0
+        if due:
+            if due[0] < cycle:
+                raise AssertionError(f"read burst due in cycle {due[0]} missed")
+            if due[0] == cycle:
+                due.popleft()
+                self.bursts += 1
+                drive = 1
+        if drive != self.driven:
+            self.rddata_valid.value = drive
+            self.driven = drive

@@ -5,6 +5,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from qdc_tb import ecc_ref
+from qdc_tb.device_model import Timing
 from qdc_tb.ecc_checks import (
     CE_PARTS,
     COUNT_MAX,
@@ -795,7 +796,9 @@ async def test_ecc_core_reset_clears_log(dut):
 @cocotb.test()
 async def test_ecc_ce_count_saturates(dut):
     """Corrected host reads at the data-bus rate carry ECC_CE_COUNT to 65,535, where it stays."""
-    config = Config()
+    # The longest tREFI the register holds leaves fewer refresh gaps in the read stream, so the count saturates in
+    # fewer cycles
+    config = Config(timing=Timing(t_refi=0xFFFF))
     env = await lean_bring_up(dut, config, [(REG_ECC_CE_THRESHOLD, COUNT_MAX), (REG_INT_ENABLE, 0xF)])
     rng = random.Random(SEED + 2000)
 
@@ -810,8 +813,10 @@ async def test_ecc_ce_count_saturates(dut):
     responder = ReadResponder(dut, config.timing, burst)
 
     # Row hits over the eight bank groups of one bank, so reads go out once a cycle
+    addresses = [config.encode(0, number % 8, 0, 0x40, number // 8) << 6 for number in range(8 * 128)]
+
     def address(number):
-        return config.encode(0, number % 8, 0, 0x40, (number // 8) % 128) << 6
+        return addresses[number % len(addresses)]
 
     dut.s_axi_arid.value = 0
     dut.s_axi_arlen.value = 0
@@ -820,33 +825,43 @@ async def test_ecc_ce_count_saturates(dut):
     dut.s_axi_aruser.value = 0
     state = {"cycle": 0, "returned": 0, "accepted": 0, "irq_at": None}
 
+    # Port reads per cycle kept to those the checks need
+    edge = RisingEdge(dut.clk)
+    rvalid = dut.s_axi_rvalid
+    arready = dut.s_axi_arready
+    araddr = dut.s_axi_araddr
+    irq = dut.irq
+
     async def run(reads, limit):
         """Sends reads back to back and answers every RD until that many R beats have come back."""
         first = state["returned"]
         sent = 0
-        dut.s_axi_araddr.value = address(state["accepted"])
+        araddr.value = address(state["accepted"])
         dut.s_axi_arvalid.value = 1
+        presenting = True
+        cycle = state["cycle"]
         while state["returned"] - first < reads:
-            await RisingEdge(dut.clk)
-            state["cycle"] += 1
-            cycle = state["cycle"]
+            await edge
+            cycle += 1
             responder.step(cycle)
 
-            if int(dut.s_axi_rvalid.value):
+            if value_of(rvalid):
                 state["returned"] += 1
                 if state["returned"] % 4096 == 1:
                     assert int(dut.s_axi_rresp.value) == RESP_OKAY, f"R beat {state['returned']} not OKAY"
                     assert int(dut.s_axi_rdata.value).to_bytes(64, "little") == data, "R beat not corrected"
-            if state["irq_at"] is None and int(dut.irq.value):
+            if state["irq_at"] is None and value_of(irq):
                 state["irq_at"] = responder.bursts
-            if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
+            if presenting and value_of(arready):
                 state["accepted"] += 1
                 sent += 1
                 if sent < reads:
-                    dut.s_axi_araddr.value = address(state["accepted"])
+                    araddr.value = address(state["accepted"])
                 else:
                     dut.s_axi_arvalid.value = 0
+                    presenting = False
             assert cycle < limit, f"{state['returned'] - first} of {reads} reads returned by cycle {cycle}"
+        state["cycle"] = cycle
         for _ in range(8):
             await RisingEdge(dut.clk)
         state["cycle"] += 8
