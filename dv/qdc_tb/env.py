@@ -240,6 +240,7 @@ class TopEnv:
         self.last_progress = 0
         self.failure = None
         self.ready_promise_checks = 0
+        self.promised_accepts = 0  # requests the mesh or the queue driver presented on a set ready bit
         self.r_beats = []  # (cycle, rresp)
         self.command_cycles = []
         self.accepted = []  # requests in handshake order, for the partition model
@@ -511,6 +512,7 @@ class TopEnv:
 
     def _drive_read(self, request):
         dut = self.dut
+        request.present_cycle = self.cycle
         self.presented_ar.append(request)
         self.queue_driven[False] = request
         dut.s_axi_arid.value = request.rid
@@ -523,6 +525,7 @@ class TopEnv:
 
     def _drive_write(self, request):
         dut = self.dut
+        request.present_cycle = self.cycle
         self.presented_aw.append(request)
         self.queue_driven[True] = request
         self.w_driven = True
@@ -765,6 +768,7 @@ class TopEnv:
             if not (wvalid and wready) or self.open_writes:
                 raise AssertionError(f"AW accepted in cycle {cycle} without its first W beat")
             request = self.presented_aw.popleft()
+            self._check_presented_on_ready(request, cycle, value_of(h.wr_part_ready))
             request.beats_left = request.length + 1
             request.accept_cycle = cycle
             self.accepted.append(request)
@@ -786,6 +790,7 @@ class TopEnv:
         # READ REQUESTS
         if arvalid and arready:
             request = self.presented_ar.popleft()
+            self._check_presented_on_ready(request, cycle, value_of(h.rd_part_ready))
             request.accept_cycle = cycle
             self.accepted.append(request)
             request.record = tlm.read_issued(cycle, request.rid, request.addr >> 6, request.length + 1, request.resp)
@@ -815,6 +820,19 @@ class TopEnv:
             self.b.clear()
         if not self.r.empty():
             self.r.clear()
+
+    def _check_presented_on_ready(self, request, cycle, ready):
+        """A request that the mesh or the queue driver presented on its partition's ready bit is taken at once."""
+        present_cycle = getattr(request, "present_cycle", None)
+        if request.raw or present_cycle is None:
+            return
+        if present_cycle != cycle or not (ready >> request.part) & 1:
+            kind = "AW" if request.write else "AR"
+            raise AssertionError(
+                f"{kind} of partition {request.part} presented in cycle {present_cycle} was accepted in cycle "
+                f"{cycle} with its ready bit {'set' if (ready >> request.part) & 1 else 'clear'}"
+            )
+        self.promised_accepts += 1
 
     # BACKPRESSURE
 
