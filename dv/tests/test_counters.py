@@ -479,7 +479,8 @@ async def test_counter_preset_crosses_halves(dut):
     for part in range(NUM_PART):
         for counter in range(CAPPED + 1):
             if not (part in brackets and counter == READS):
-                expected[part][counter] = (presets.get(part, {}).get(counter, 0) + counted[part][counter]) & COUNTER_MASK
+                preset = presets.get(part, {}).get(counter, 0)
+                expected[part][counter] = (preset + counted[part][counter]) & COUNTER_MASK
     compare(seen, expected, "after a preset under traffic")
 
 
