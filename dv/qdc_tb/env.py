@@ -240,6 +240,7 @@ class TopEnv:
         self.last_progress = 0
         self.failure = None
         self.ready_promise_checks = 0
+        self.promised_accepts = 0  # requests the mesh or the queue driver presented on a set ready bit
         self.r_beats = []  # (cycle, rresp)
         self.command_cycles = []
         self.accepted = []  # requests in handshake order, for the partition model
@@ -511,6 +512,7 @@ class TopEnv:
 
     def _drive_read(self, request):
         dut = self.dut
+        request.present_cycle = self.cycle
         self.presented_ar.append(request)
         self.queue_driven[False] = request
         dut.s_axi_arid.value = request.rid
@@ -523,6 +525,7 @@ class TopEnv:
 
     def _drive_write(self, request):
         dut = self.dut
+        request.present_cycle = self.cycle
         self.presented_aw.append(request)
         self.queue_driven[True] = request
         self.w_driven = True
@@ -765,6 +768,7 @@ class TopEnv:
             if not (wvalid and wready) or self.open_writes:
                 raise AssertionError(f"AW accepted in cycle {cycle} without its first W beat")
             request = self.presented_aw.popleft()
+            self._check_presented_on_ready(request, cycle, value_of(h.wr_part_ready))
             request.beats_left = request.length + 1
             request.accept_cycle = cycle
             self.accepted.append(request)
@@ -786,6 +790,7 @@ class TopEnv:
         # READ REQUESTS
         if arvalid and arready:
             request = self.presented_ar.popleft()
+            self._check_presented_on_ready(request, cycle, value_of(h.rd_part_ready))
             request.accept_cycle = cycle
             self.accepted.append(request)
             request.record = tlm.read_issued(cycle, request.rid, request.addr >> 6, request.length + 1, request.resp)
@@ -815,6 +820,19 @@ class TopEnv:
             self.b.clear()
         if not self.r.empty():
             self.r.clear()
+
+    def _check_presented_on_ready(self, request, cycle, ready):
+        """A request that the mesh or the queue driver presented on its partition's ready bit is taken at once."""
+        present_cycle = getattr(request, "present_cycle", None)
+        if request.raw or present_cycle is None:
+            return
+        if present_cycle != cycle or not (ready >> request.part) & 1:
+            kind = "AW" if request.write else "AR"
+            raise AssertionError(
+                f"{kind} of partition {request.part} presented in cycle {present_cycle} was accepted in cycle "
+                f"{cycle} with its ready bit {'set' if (ready >> request.part) & 1 else 'clear'}"
+            )
+        self.promised_accepts += 1
 
     # BACKPRESSURE
 
@@ -900,23 +918,35 @@ class ReadResponder:
     """Answers every RD on lane 0 with one fixed burst at its due cycle, for runs without the device model."""
 
     def __init__(self, dut, timing, burst):
-        self.dut = dut
         self.timing = timing
         self.due = deque()
         self.bursts = 0
+        self.cmd_valid = dut.phy_cmd_valid
+        self.cmd_code = dut.phy_cmd_code
+        self.cmd_slot = dut.phy_cmd_slot
+        self.rddata_valid = dut.phy_rddata_valid
+        self.rddata_valid.value = 0
+        self.driven = 0
         dut.phy_rddata.value = burst
 
     def step(self, cycle):
-        """Call once after each rising edge. cycle is the number of the cycle that starts."""
-        dut = self.dut
-        if value_of(dut.phy_cmd_valid) & 1 and value_of(dut.phy_cmd_code) & 0xF == CMD_RD:
-            slot = value_of(dut.phy_cmd_slot) & 7
-            self.due.append(cycle - 1 + (slot + self.timing.cl) // 8 + self.timing.phy_rd_lat)
-        if self.due and self.due[0] < cycle:
-            raise AssertionError(f"read burst due in cycle {self.due[0]} missed")
-        if self.due and self.due[0] == cycle:
-            self.due.popleft()
-            dut.phy_rddata_valid.value = 1
-            self.bursts += 1
-        else:
-            dut.phy_rddata_valid.value = 0
+        """Call once after each rising edge. cycle is the number of the cycle that starts.
+
+        Only lane 0 carries RDs, and the burst never changes, so the command fields are read only for a valid lane 0
+        and the valid input is written only when it changes.
+        """
+        due = self.due
+        if value_of(self.cmd_valid) & 1 and value_of(self.cmd_code) & 0xF == CMD_RD:
+            slot = value_of(self.cmd_slot) & 7
+            due.append(cycle - 1 + (slot + self.timing.cl) // 8 + self.timing.phy_rd_lat)
+        drive = 0
+        if due:
+            if due[0] < cycle:
+                raise AssertionError(f"read burst due in cycle {due[0]} missed")
+            if due[0] == cycle:
+                due.popleft()
+                self.bursts += 1
+                drive = 1
+        if drive != self.driven:
+            self.rddata_valid.value = drive
+            self.driven = drive
