@@ -270,6 +270,12 @@ window-end pulse that applies staged configuration in the register file. The ord
   boundary, as are the ACT counts at each ACT-window boundary. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a
   registered product of the active PART_CFG and the window's length. It is not valid in a window's first cycle, so the
   capped bits are not set in that cycle.
+- A PRE charged while its partition was below its floor within the last 6 cycles arms a per-bank flag with the
+  partition and a 16-cycle count. While the flag is armed and the partition can be served, the partition stays
+  urgent, and the flag clears at the bank's next ACT or when the count runs out. The PRE's own charge would
+  otherwise lift the partition over its floor line and leave its ACT to the next urgent spell, while other
+  partitions take the closed bank. A PRE picked only because of the flag arms none, so no partition stays urgent
+  for good.
 - Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
   round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
   each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside
@@ -342,7 +348,9 @@ A read lost under a fatal PHY error is logged as uncorrectable with syndrome 0.
 DRAM time by the accounting unit's charge rule, ACTs from ``tc_issue``, and cycles spent capped. It also holds the
 16-bit maximum read latency of each partition. APB reads go through a registered 96-to-1 select. Reading a low half
 latches the high half of the same sample in one shared snapshot register, and the maximum reads as a 48-bit value
-whose upper bits are zero.
+whose upper bits are zero. A write to a high half goes to one staged register shared by all counters, and a write to
+a low half loads the counter from the data and the staged half, then clears the staged half. The load and an event
+of the same cycle add, so no event is lost to a preset.
 
 The read latency is measured in ``qdc_rd_latency``, inside the return buffer.
 

@@ -92,6 +92,9 @@ test_ecc: ``test_ecc_clear_meets_event``                                 an unco
 test_ecc: ``test_ecc_threshold_and_log_clear``                           CE_THRESHOLD once per crossing, at or below the count, 0, each ECC_LOG_CLEAR part
 test_ecc: ``test_ecc_core_reset_clears_log``                             an APB reset keeps the log, a core reset clears it with INT_STATUS
 test_ecc: ``test_ecc_ce_count_saturates``                                65,735 corrected reads: ECC_CE_COUNT stops at 65,535, CE_THRESHOLD fires once
+test_counters: ``test_counters_against_traffic``                         all five counters of every partition against a model of the traffic
+test_counters: ``test_counter_preset_crosses_halves``                    counters preset under 2^32 and 2^48 cross bit 32 and wrap, a preset under traffic
+test_counters: ``test_max_read_latency_saturates``                       MAX_RD_LAT stops at 65,535 for a read held past the stamp's range
 test_scrub_smoke: ``test_scrub_corrects_stored_error``                   a stored single-device error scrubbed, CE log SOURCE 2, no partition charged
 test_scrub_smoke: ``test_scrub_keeps_host_writes``                       partial host writes before and after the write-back takes entry 63
 test_scrub_smoke: ``test_scrub_wraps_at_*``                              the walk wraps at 2^22 and at 2^29 lines and counts the pass
