@@ -31,82 +31,82 @@ Models
 Top-level tests
 ---------------
 
-======================================================================== ===============================================================
-test                                                                     what it shows
-======================================================================== ===============================================================
-``test_directed``                                                        full, partial and no-op writes, reads of each, forwarding
-``test_axi_errors``                                                      every AXI error case with its beat count and response
-``test_random_mix``                                                      random reads and writes on fixed seeds with R and B backpressure
-``test_random_same_line_storm``                                          many requests on few lines, merge, lock and predecessor paths
-``test_two_merged_partials``                                             a read of a line with two merged partial writes
-``test_core_reset_mid_traffic``                                          core reset alone under traffic, access in the first cycle after
-``test_apb_reset_mid_traffic``                                           APB reset alone under traffic, access in the first cycle after
-``test_enable_cleared_under_traffic``                                    CTRL.ENABLE cleared under traffic: ready outputs low, drain, idle, access in the first cycle after it is set
-``test_single_device_failures``                                          stuck-at and random failure of each of the ten devices, corrected
-``test_two_device_failure``                                              two failing devices give SLVERR
-``test_poisoned_fill``                                                   uncorrectable fill poisons the line, a full rewrite clears it
-``test_phy_fatal_late_burst``                                            one late burst: fatal status, no later read returns OKAY
-``test_phy_fatal_missing_burst``                                         one missing burst, the same outcome
-``test_rank_switch_in_faw``                                              rank switches inside a four-activate window
-``test_throughput_random_read``                                          random reads over both ranks with refresh, target 70%
-``test_throughput_sequential_read``                                      sequential reads on one ID, target 90%
-``test_throughput_read_write``                                           random 2:1 reads and writes, target 60%
-test_frontend: ``test_held_read``, ``test_held_write``                   a request whose partition bit was clear is held and the channel stops
-test_frontend: ``test_aw_before_w``, ``test_w_before_aw``                AW and W presented apart are paired from the hold registers
-test_frontend: ``test_raw_requests_mix``                                 requests presented whatever their partition bits say
-test_frontend: ``test_writes_after_phy_fatal``                           writes after a fatal PHY error complete with SLVERR
-test_frontend: ``test_reads_after_phy_fatal``                            queued and later reads complete with SLVERR in ID order
-test_frontend: ``test_capped_read_credit_after_phy_fatal``               a capped partition's read credit after the error
-test_frontend: ``test_error_reads_within_reserves``                      error reads count against their partition's reserve
-test_partition: ``test_fairness_*``                                      weights 4:3:2:1 with row conflicts on one partition, target within 5%
-test_partition: ``test_isolation_*``                                     p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for
-test_partition: ``test_floor``                                           a 50% floor met over whole windows
-test_partition: ``test_ceiling_beside_normal_partition``                 the ceiling and its overshoot bound, DR-2
-test_partition: ``test_reconfigure_at_ceiling``                          a commit under traffic while capped takes effect at the boundary
-test_partition: ``test_act_limit``                                       ACTs per ACT window within the limit and its overshoot
-test_partition: ``test_reserve_raised_under_full_occupancy``             DR-2, ready-bit promises with a negative pool
-test_partition: ``test_capped_writer_does_not_hold_write_mode``          DR-1 b
-test_partition: ``test_write_miss_precharge_beside_read_hits``           DR-1 c
-test_partition: ``test_floor_reads_beside_write_stream``                 DR-1 d, floor reads beside a steady write stream
-test_sched: ``test_hit_streak_cap``, ``test_hit_streak_cap_urgent``      SR-5, HIT_CAP column commands before a PRE
-test_sched: ``test_forced_write_mode``                                   SR-1, a read waiting on an unsent successor write
-test_sched: ``test_open_page_idle_timeout``, ``test_auto_precharge``     page policy
-test_sched: ``test_write_batches``, ``test_min_write_batch``             batch ends at WM_LOW, WM_HIGH - WM_LOW and MIN_WR_BATCH
-test_sched: ``test_rh_threshold_two``                                    RH_THRESHOLD 2 with tRCD 48 makes progress, RH_CFG range and lock
-test_sched: ``test_short_core_reset``                                    a read's burst arriving after a one-cycle core reset is dropped
-test_refresh: ``test_refresh_postponed_*``, ``test_refresh_pull_in_*``   refresh bounds in both modes, postponed and pulled in
-test_refresh: ``test_row_hammer_*``                                      single, double-sided, many-row and two-rank hammering in both RFM modes
-test_refresh: ``test_refresh_urgent_in_write_drain``                     refresh budget exhausted mid write drain with an RMW half done
-test_refresh: ``test_rfm_on_floor_read_row``                             an RFM due on a bank whose open row a floor read needs
-test_refresh: ``test_rank_switch_in_faw_with_refresh``                   rank switches inside tFAW while refresh is pending
-test_refresh: ``test_row_hits_until_refresh_urgent``                     DR-9
-test_refresh: ``test_act_burst_after_refresh``                           DR-13
-test_refresh: ``test_phy_fatal_with_write_queue_full``                   the fatal error with a full write queue, 200 requests after it
-test_ecc: ``test_ecc_single_device_log``                                 each device stuck and random on a host read and a fill, CE log and address
-test_ecc: ``test_ecc_scrub_device_failure``                              each damaged device scrubbed and written back, uncorrectable scrub reads and write-back fills
-test_ecc: ``test_ecc_scrub_meets_host_writes``                           partial host writes around a scrub write-back, no stale data lands
-test_ecc: ``test_ecc_uncorrectable_log``                                 SLVERR data as read, UE count, first entry kept, OVERFLOW, UE_LOG clear
-test_ecc: ``test_ecc_poison_rules``                                      a read waiting on a poisoning fill, separate and merged partial writes
-test_ecc: ``test_ecc_interrupt_enables``                                 each INT_STATUS bit against INT_ENABLE and irq, W1C, a read lost to PHY_FATAL
-test_ecc: ``test_ecc_clear_meets_event``                                 an uncorrectable read swept across the cycle of an INT_STATUS.UE clear
-test_ecc: ``test_ecc_threshold_and_log_clear``                           CE_THRESHOLD once per crossing, at or below the count, 0, each ECC_LOG_CLEAR part
-test_ecc: ``test_ecc_core_reset_clears_log``                             an APB reset keeps the log, a core reset clears it with INT_STATUS
-test_ecc: ``test_ecc_ce_count_saturates``                                65,735 corrected reads: ECC_CE_COUNT stops at 65,535, CE_THRESHOLD fires once
-test_counters: ``test_counters_against_traffic``                         all five counters of every partition against a model of the traffic
-test_counters: ``test_counter_preset_crosses_halves``                    counters preset under 2^32 and 2^48 cross bit 32 and wrap, a preset under traffic
-test_counters: ``test_max_read_latency_saturates``                       MAX_RD_LAT stops at 65,535 for a read held past the stamp's range
-test_scrub_smoke: ``test_scrub_corrects_stored_error``                   a stored single-device error scrubbed, CE log SOURCE 2, no partition charged
-test_scrub_smoke: ``test_scrub_keeps_host_writes``                       partial host writes before and after the write-back takes entry 63
-test_scrub_smoke: ``test_scrub_wraps_at_*``                              the walk wraps at 2^22 and at 2^29 lines and counts the pass
-test_kill: ``test_line_round_trips``                                     full and partial writes and reads on each rank alone, short watchdog
-test_kill: ``test_return_buffer_full_release``                           60 reads behind a held R channel, then released
-test_kill: ``test_write_batch_under_read_stream``                        a write batch starts at WM_HIGH while reads keep waiting
-test_progress: ``test_progress_writes_at_lowest_virtual_time``           writes of the partition with the least virtual time beside saturating reads
-test_progress: ``test_progress_read_waits_on_far_ahead_writer``          reads waiting on fills and unsent writes of a partition far ahead in virtual time
-test_progress: ``test_progress_weights_15_and_1_mixed``                  weights 15 and 1, mixed reads, full and partial writes on shared lines
-test_progress: ``test_progress_read_waits_on_capped_writer``             reads waiting on writes of a partition held at a 10% ceiling
+======================================================================= ===================================================================================================================================
+test                                                                    what it shows
+======================================================================= ===================================================================================================================================
+``test_directed``                                                       full, partial and no-op writes, reads of each, forwarding
+``test_axi_errors``                                                     every AXI error case with its beat count and response
+``test_random_mix``                                                     random reads and writes on fixed seeds with R and B backpressure
+``test_random_same_line_storm``                                         many requests on few lines, merge, lock and predecessor paths
+``test_two_merged_partials``                                            a read of a line with two merged partial writes
+``test_core_reset_mid_traffic``                                         core reset alone under traffic, access in the first cycle after
+``test_apb_reset_mid_traffic``                                          APB reset alone under traffic, access in the first cycle after
+``test_enable_cleared_under_traffic``                                   CTRL.ENABLE cleared under traffic: ready outputs low, drain, idle, access in the first cycle after it is set
+``test_single_device_failures``                                         stuck-at and random failure of each of the ten devices, corrected
+``test_two_device_failure``                                             two failing devices give SLVERR
+``test_poisoned_fill``                                                  uncorrectable fill poisons the line, a full rewrite clears it
+``test_phy_fatal_late_burst``                                           one late burst: fatal status, no later read returns OKAY
+``test_phy_fatal_missing_burst``                                        one missing burst, the same outcome
+``test_rank_switch_in_faw``                                             rank switches inside a four-activate window
+``test_throughput_random_read``                                         random reads over both ranks with refresh, target 70%
+``test_throughput_sequential_read``                                     sequential reads on one ID, target 90%
+``test_throughput_read_write``                                          random 2:1 reads and writes, target 60%
+test_frontend: ``test_held_read``, ``test_held_write``                  a request whose partition bit was clear is held and the channel stops
+test_frontend: ``test_aw_before_w``, ``test_w_before_aw``               AW and W presented apart are paired from the hold registers
+test_frontend: ``test_raw_requests_mix``                                requests presented whatever their partition bits say
+test_frontend: ``test_writes_after_phy_fatal``                          writes after a fatal PHY error complete with SLVERR
+test_frontend: ``test_reads_after_phy_fatal``                           queued and later reads complete with SLVERR in ID order
+test_frontend: ``test_capped_read_credit_after_phy_fatal``              a capped partition's read credit after the error
+test_frontend: ``test_error_reads_within_reserves``                     error reads count against their partition's reserve
+test_partition: ``test_fairness_*``                                     weights 4:3:2:1 with row conflicts on one partition, target within 5%
+test_partition: ``test_isolation_*``                                    p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for
+test_partition: ``test_floor``                                          a 50% floor met over whole windows
+test_partition: ``test_ceiling_beside_normal_partition``                the ceiling and its overshoot bound, DR-2
+test_partition: ``test_reconfigure_at_ceiling``                         a commit under traffic while capped takes effect at the boundary
+test_partition: ``test_act_limit``                                      ACTs per ACT window within the limit and its overshoot
+test_partition: ``test_reserve_raised_under_full_occupancy``            DR-2, ready-bit promises with a negative pool
+test_partition: ``test_capped_writer_does_not_hold_write_mode``         DR-1 b
+test_partition: ``test_write_miss_precharge_beside_read_hits``          DR-1 c
+test_partition: ``test_floor_reads_beside_write_stream``                DR-1 d, floor reads beside a steady write stream
+test_sched: ``test_hit_streak_cap``, ``test_hit_streak_cap_urgent``     SR-5, HIT_CAP column commands before a PRE
+test_sched: ``test_forced_write_mode``                                  SR-1, a read waiting on an unsent successor write
+test_sched: ``test_open_page_idle_timeout``, ``test_auto_precharge``    page policy
+test_sched: ``test_write_batches``, ``test_min_write_batch``            batch ends at WM_LOW, WM_HIGH - WM_LOW and MIN_WR_BATCH
+test_sched: ``test_rh_threshold_two``                                   RH_THRESHOLD 2 with tRCD 48 makes progress, RH_CFG range and lock
+test_sched: ``test_short_core_reset``                                   a read's burst arriving after a one-cycle core reset is dropped
+test_refresh: ``test_refresh_postponed_*``, ``test_refresh_pull_in_*``  refresh bounds in both modes, postponed and pulled in
+test_refresh: ``test_row_hammer_*``                                     single, double-sided, many-row and two-rank hammering in both RFM modes
+test_refresh: ``test_refresh_urgent_in_write_drain``                    refresh budget exhausted mid write drain with an RMW half done
+test_refresh: ``test_rfm_on_floor_read_row``                            an RFM due on a bank whose open row a floor read needs
+test_refresh: ``test_rank_switch_in_faw_with_refresh``                  rank switches inside tFAW while refresh is pending
+test_refresh: ``test_row_hits_until_refresh_urgent``                    DR-9
+test_refresh: ``test_act_burst_after_refresh``                          DR-13
+test_refresh: ``test_phy_fatal_with_write_queue_full``                  the fatal error with a full write queue, 200 requests after it
+test_ecc: ``test_ecc_single_device_log``                                each device stuck and random on a host read and a fill, CE log and address
+test_ecc: ``test_ecc_scrub_device_failure``                             each damaged device scrubbed and written back, uncorrectable scrub reads and write-back fills
+test_ecc: ``test_ecc_scrub_meets_host_writes``                          partial host writes around a scrub write-back, no stale data lands
+test_ecc: ``test_ecc_uncorrectable_log``                                SLVERR data as read, UE count, first entry kept, OVERFLOW, UE_LOG clear
+test_ecc: ``test_ecc_poison_rules``                                     a read waiting on a poisoning fill, separate and merged partial writes
+test_ecc: ``test_ecc_interrupt_enables``                                each INT_STATUS bit against INT_ENABLE and irq, W1C, a read lost to PHY_FATAL
+test_ecc: ``test_ecc_clear_meets_event``                                an uncorrectable read swept across the cycle of an INT_STATUS.UE clear
+test_ecc: ``test_ecc_threshold_and_log_clear``                          CE_THRESHOLD once per crossing, at or below the count, 0, each ECC_LOG_CLEAR part
+test_ecc: ``test_ecc_core_reset_clears_log``                            an APB reset keeps the log, a core reset clears it with INT_STATUS
+test_ecc: ``test_ecc_ce_count_saturates``                               65,735 corrected reads: ECC_CE_COUNT stops at 65,535, CE_THRESHOLD fires once
+test_counters: ``test_counters_against_traffic``                        all five counters of every partition against a model of the traffic
+test_counters: ``test_counter_preset_crosses_halves``                   counters preset under 2^32 and 2^48 cross bit 32 and wrap, a preset under traffic
+test_counters: ``test_max_read_latency_saturates``                      MAX_RD_LAT stops at 65,535 for a read held past the stamp's range
+test_scrub_smoke: ``test_scrub_corrects_stored_error``                  a stored single-device error scrubbed, CE log SOURCE 2, no partition charged
+test_scrub_smoke: ``test_scrub_keeps_host_writes``                      partial host writes before and after the write-back takes entry 63
+test_scrub_smoke: ``test_scrub_wraps_at_*``                             the walk wraps at 2^22 and at 2^29 lines and counts the pass
+test_kill: ``test_line_round_trips``                                    full and partial writes and reads on each rank alone, short watchdog
+test_kill: ``test_return_buffer_full_release``                          60 reads behind a held R channel, then released
+test_kill: ``test_write_batch_under_read_stream``                       a write batch starts at WM_HIGH while reads keep waiting
+test_progress: ``test_progress_writes_at_lowest_virtual_time``          writes of the partition with the least virtual time beside saturating reads
+test_progress: ``test_progress_read_waits_on_far_ahead_writer``         reads waiting on fills and unsent writes of a partition far ahead in virtual time
+test_progress: ``test_progress_weights_15_and_1_mixed``                 weights 15 and 1, mixed reads, full and partial writes on shared lines
+test_progress: ``test_progress_read_waits_on_capped_writer``            reads waiting on writes of a partition held at a 10% ceiling
 test_progress: ``test_progress_dropped_write_pick_then_capped``         TR-2, WR picks dropped by phy_ready low as the writer reaches its ceiling, another partition's reads keep flowing
-======================================================================== ===============================================================
+======================================================================= ===================================================================================================================================
 
 Unit testbenches
 ----------------
