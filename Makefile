@@ -2,10 +2,19 @@
 PYTHON ?= python3
 export TMPDIR ?= /tmp
 
+# Every step sizes its jobs from the cores this process may use, which nproc reports under taskset too.
+JOBS ?= $(shell nproc)
+
+# numpy starts one BLAS thread per core in every simulator, and the tests do no linear algebra.
+export OPENBLAS_NUM_THREADS ?= 1
+
 .PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth pnr pnr-summary gate gate-synth clean
 
-# The coverage step runs every test of `make test` with coverage on, so CI does not run the tests twice.
-ci: lint elab coverage formal mutants
+# Lint, elaboration and the proofs go first. The mutants then run beside the coverage run, on half as many jobs,
+# so that they fill the cores the coverage run leaves idle while its model builds and while its last tests end.
+ci:
+	$(MAKE) --no-print-directory -j3 lint elab formal
+	$(MAKE) --no-print-directory -j2 coverage mutants
 
 lint:
 	bash scripts/lint.sh rtl/qdc_ddrc.f
@@ -13,8 +22,6 @@ lint:
 
 elab:
 	yosys -q -s scripts/elab.ys
-
-test: test-unit test-top
 
 UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/ecc/test_runner.py \
@@ -26,25 +33,39 @@ UNIT_TESTS = dv/qdc_tb/test_models.py \
 	dv/unit/acct/test_acct.py \
 	dv/unit/timing/test_timing.py \
 	dv/unit/tracker/test_tracker.py
+TOP_TESTS = dv/test_runner.py
+
+# C++ optimization of the Verilated models, given to the make that cocotb runs. At -O1 the top level runs as fast as
+# at the default -Os and compiles in about a third of the CPU time.
+MODEL_OPT = OPT_FAST=-O1 OPT_GLOBAL=-O1
+
+# Unit benches and top-level tests share one pytest run, longest first after scripts/test_times.tsv, and a worker
+# takes its next test only when it starts the one before.
+PYTEST = MAKEFLAGS="$$MAKEFLAGS $(MODEL_OPT)" $(PYTHON) -m pytest -q -p no:cacheprovider -p scripts.longest_first \
+	--maxschedchunk 1
+
+test:
+	$(PYTEST) -n $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
 
 test-unit:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto --dist loadfile $(UNIT_TESTS)
+	$(PYTEST) -n $(JOBS) $(UNIT_TESTS)
 
 test-top:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n auto dv/test_runner.py
+	$(PYTEST) -n $(JOBS) $(TOP_TESTS)
 
 # Line, branch and cover-property coverage of the RTL, built in build/coverage. Every unit bench and top-level test
 # of `make test` runs here with the same checks.
-COVERAGE_JOBS ?= auto
+COVERAGE_JOBS ?= $(JOBS)
 
 # Stale results and coverage files are removed first, so that a test which no longer runs shows as a missing file.
-# The report runs even when a test fails, and the target then fails.
+# The report runs even when a test fails, and the target then fails. build/coverage/times.xml gives each test's
+# time, from which `python3 scripts/longest_first.py build/coverage/times.xml` writes scripts/test_times.tsv.
 coverage:
 	if [ -d build/coverage ]; then find build/coverage \( -name 'coverage*.dat' -o -name 'results*.xml' \) -delete; fi
+	mkdir -p build/coverage
 	status=0; \
-	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) --dist loadfile \
-		$(UNIT_TESTS) || status=1; \
-	QDC_COVERAGE=1 $(PYTHON) -m pytest -q -p no:cacheprovider -n $(COVERAGE_JOBS) dv/test_runner.py || status=1; \
+	QDC_COVERAGE=1 $(PYTEST) -n $(COVERAGE_JOBS) -o junit_duration_report=call --junitxml=build/coverage/times.xml \
+		$(UNIT_TESTS) $(TOP_TESTS) || status=1; \
 	$(PYTHON) scripts/coverage.py || status=1; \
 	exit $$status
 
@@ -58,13 +79,13 @@ coverage-report:
 relocate:
 	$(PYTHON) scripts/mutants.py relocate
 
-# Mutants run at once. A top-level mutant builds its simulator on its share of the cores.
-MUTANT_JOBS ?= 4
+# Mutants run at once, half as many as there are cores unless MUTANT_JOBS says. A top-level mutant builds its
+# simulator on its share of the cores.
 mutants:
-	$(PYTHON) scripts/mutants.py run --jobs $(MUTANT_JOBS)
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # SymbiYosys proofs in formal/, one sby task and one line per property.
-FORMAL_JOBS ?= 3
+FORMAL_JOBS ?= $(JOBS)
 formal:
 	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
 

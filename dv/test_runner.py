@@ -15,7 +15,7 @@ SEED = int(os.environ.get("QDC_SEED", "1"))
 RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 zeros for diagnosis
 EXTRA_PLUSARGS = os.environ.get("QDC_PLUSARGS", "").split()
 REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against an existing build, for quick reruns
-BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "0")) or os.cpu_count() or 2
+BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
 TOPLEVEL = "qdc_ddrc"
 
 # Top-level tests by module. Each module under dv/tests owns its list.
@@ -199,12 +199,11 @@ def with_checkers(sources):
     return sources + [path for path in modules + binds if path not in listed]
 
 
-@pytest.fixture(scope="session")
-def sim_build():
+def build_model():
     if not FILELIST.exists():
         pytest.fail(f"file list {FILELIST} is missing, so the top-level tests cannot run")
     sources, includes = read_filelist(FILELIST)
-    sources = with_checkers(sources)
+    sources = with_checkers(sources) + [str(DV / "top_access.vlt")]
     BUILD.mkdir(parents=True, exist_ok=True)
 
     # Compile once; pytest-xdist workers wait on the lock and reuse the build.
@@ -226,8 +225,11 @@ def sim_build():
                 "unique",
                 "-Wno-fatal",
                 "-O2",
-                "-MAKEFLAGS",
-                "OPT_SLOW=-O0",
+                # Only the ports and the signals of top_access.vlt are visible to the tests. Public access to
+                # every signal, which cocotb asks for, makes each cycle a quarter to a third slower.
+                "--no-public-flat-rw",
+                "--public-depth",
+                "1",
                 "--build-jobs",
                 str(BUILD_JOBS),
             ]
@@ -236,6 +238,11 @@ def sim_build():
         )
         fcntl.flock(lock, fcntl.LOCK_UN)
     return runner
+
+
+@pytest.fixture(scope="session")
+def sim_build():
+    return build_model()
 
 
 def run_case(sim_build, module, testcase):
@@ -264,6 +271,13 @@ def run_case(sim_build, module, testcase):
     )
     total, failed = get_results(results)
     assert total == 1 and failed == 0, f"{testcase} failed, log in {test_dir}"
+
+
+# The model is also built as a test of its own, which the longest-first order starts ahead of the tests that wait
+# on it. A later build on the same worker finds everything up to date.
+def test_build():
+    build_model()
+    assert (BUILD / TOPLEVEL).exists(), f"no simulator in {BUILD}"
 
 
 @pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] not in KNOWN_ISSUES])

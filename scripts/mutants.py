@@ -242,7 +242,7 @@ def is_proof(row):
 def compile_env(workers):
     """Make variables and ccache settings for a mutant build."""
     # A top-level build shares the cores with the other workers.
-    build_jobs = max(2, (os.cpu_count() or 2) // workers)
+    build_jobs = max(2, len(os.sched_getaffinity(0)) // workers)
     env = {"MAKEFLAGS": MUTANT_OPT, "QDC_BUILD_JOBS": os.environ.get("QDC_BUILD_JOBS", str(build_jobs))}
     if shutil.which("ccache"):
         # Only the generated files a mutant changes compile again, so every mutant shares one cache.
@@ -512,8 +512,9 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
-    # Each mutant builds its own simulator, so at most four build at once.
-    run_parser.add_argument("--jobs", type=int, default=min(4, os.cpu_count() or 2))
+    # Each mutant builds its own simulator, so at most four build at once, and half the cores leave the others to
+    # the coverage run beside it.
+    run_parser.add_argument("--jobs", type=int, default=max(1, min(4, len(os.sched_getaffinity(0)) // 2)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

@@ -1,3 +1,4 @@
+import fcntl
 import os
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -61,9 +62,14 @@ class UnitBench:
 
     def run(self, test_filter, results_name):
         runner = get_runner("verilator")
-        runner.build(sources=self.sources, hdl_toplevel=self.top, build_dir=self.build_dir,
-                     parameters=self.parameters, build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []),
-                     timescale=("1ns", "1ps"))
+
+        # Tests of one bench may run at once on several pytest workers, so the first builds and the others wait.
+        self.build_dir.mkdir(parents=True, exist_ok=True)
+        with open(self.build_dir / ".lock", "w") as lock:
+            fcntl.flock(lock, fcntl.LOCK_EX)
+            runner.build(sources=self.sources, hdl_toplevel=self.top, build_dir=self.build_dir,
+                         parameters=self.parameters, build_args=VERILATOR_ARGS + (COVERAGE_ARGS if COVERAGE else []),
+                         timescale=("1ns", "1ps"))
         # Each run writes its own coverage file beside its results, so runs of one build never overwrite each other.
         results = runner.test(
             hdl_toplevel=self.top,
