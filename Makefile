@@ -40,9 +40,10 @@ TOP_TESTS = dv/test_runner.py
 MODEL_OPT = OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 # Unit benches and top-level tests share one pytest run, longest first after scripts/test_times.tsv, and a worker
-# takes its next test only when it starts the one before.
-PYTEST = MAKEFLAGS="$$MAKEFLAGS $(MODEL_OPT)" $(PYTHON) -m pytest -q -p no:cacheprovider -p scripts.longest_first \
-	--maxschedchunk 1
+# takes its next test only when it starts the one before. Test files are imported by path, because the top-level
+# runner and the ECC bench's runner are both named test_runner.py.
+PYTEST = MAKEFLAGS="$$MAKEFLAGS $(MODEL_OPT)" $(PYTHON) -m pytest -q -p no:cacheprovider --import-mode=importlib \
+	-p scripts.longest_first --maxschedchunk 1
 
 test:
 	$(PYTEST) -n $(JOBS) $(UNIT_TESTS) $(TOP_TESTS)
