@@ -145,6 +145,20 @@ TESTS = {
         "test_scrub_not_charged",
         "test_scrub_with_host_traffic",
     ],
+    "test_rowmiss": [
+        "test_rowmiss_stolen_pre",
+        "test_rowmiss_write_batch_keeps_read_row",
+        "test_rowmiss_fill_withdrawn",
+        "test_rowmiss_enable_cleared",
+        "test_rowmiss_capped_reserver",
+        "test_rowmiss_act_limited_reserver",
+        "test_rowmiss_forced_write_on_read_row",
+        "test_rowmiss_forced_write_beside_write_stream",
+        "test_rowmiss_refresh_on_reserved_bank",
+        "test_rowmiss_rfm_on_reserved_bank",
+        "test_rowmiss_urgent_wants_reserved_bank",
+        "test_rowmiss_hit_cap_meets_kept_row",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
@@ -155,10 +169,26 @@ KNOWN_ISSUES = {
         "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.093 of 0.10",
     "test_isolation_same_bank_refresh":
         "in same-bank refresh mode the 10% reader's p99 read latency under load is 84 cycles against a bound of 83.5",
-    "test_min_write_batch":
-        "batches that start while no read waits run past MIN_WR_BATCH until a read arrives, and the test counts them",
     "test_floor":
         "a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in its first window",
+    "test_rowmiss_stolen_pre":
+        "another partition's ACT reopens the row that a PRE closed for a row miss, 236 times in 2,500 cycles",
+    "test_rowmiss_write_batch_keeps_read_row":
+        "rows opened for a read or a write are closed by the other direction's row miss before their column "
+        "command, 91 times in 3,000 cycles",
+    "test_rowmiss_capped_reserver":
+        "a row opened for a partition that is then capped is closed with no column command",
+    "test_rowmiss_act_limited_reserver":
+        "another partition's ACT reopens the row that a PRE closed for an ACT-limited partition's row miss",
+    "test_rowmiss_refresh_on_reserved_bank":
+        "another partition's ACT reopens the row that a PRE closed for a row miss, twice in 3,000 cycles",
+    "test_rowmiss_rfm_on_reserved_bank":
+        "another partition's ACT reopens the row that a PRE closed for a row miss, once in 2,500 cycles",
+    "test_rowmiss_urgent_wants_reserved_bank":
+        "the urgent partition's ACT reopens the row that a PRE closed for another partition's row miss, 236 times",
+    "test_rowmiss_hit_cap_meets_kept_row":
+        "with HIT_CAP 1 and dropped picks, rows are closed before their first column command and reopened after "
+        "another row's PRE",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

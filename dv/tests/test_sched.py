@@ -498,34 +498,46 @@ class Occupancy:
         return bisect_right(self.read_accepts, seen) - bisect_left(self.rd_cycles, cycle)
 
 
-def mixed_rows_traffic(env, rng, config, part_read, part_write, total, banks):
-    """2:1 reads and full writes. Reads sweep columns 0 to 63 and writes 64 to 127 of rows the reads keep open."""
+def mixed_rows_traffic(env, rng, config, part_read, part_write, total, banks, depths=None):
+    """2:1 reads and full writes. Reads sweep columns 0 to 63 and writes 64 to 127 of rows the reads keep open.
+
+    Without depths the two share one limit of 12 requests waiting at the mesh. With depths (reads, writes) each
+    channel keeps its own number waiting, so reads never stall at the mesh behind writes the write side holds back.
+    """
     reads, writes = [], []
     read_lines = [config.encode(0, bg, ba, 0x5, col) for col in range(64) for ba in banks for bg in range(NUM_BG)]
     write_lines = [config.encode(0, bg, ba, 0x5, col) for col in range(64, 128) for ba in banks for bg in range(NUM_BG)]
     rng.shuffle(write_lines)
-    state = {"index": 0}
 
-    def next_request():
-        index = state["index"]
-        state["index"] += 1
-        if index % 3 == 2:
-            line = write_lines[(index // 3) % len(write_lines)]
-            writes.append(env.write(line_addr(line), rng.randbytes(64), wid=rng.randrange(16), part=part_write))
-        else:
-            line = read_lines[(index - index // 3) % len(read_lines)]
-            reads.append(env.read(line_addr(line), rid=rng.randrange(16), part=part_read))
+    def add_read():
+        line = read_lines[len(reads) % len(read_lines)]
+        reads.append(env.read(line_addr(line), rid=rng.randrange(16), part=part_read))
+
+    def add_write():
+        line = write_lines[len(writes) % len(write_lines)]
+        writes.append(env.write(line_addr(line), rng.randbytes(64), wid=rng.randrange(16), part=part_write))
 
     async def run():
-        while state["index"] < total:
-            while len(env.pending_ar) + len(env.pending_aw) < 12 and state["index"] < total:
-                next_request()
+        if depths is None:
+            index = 0
+            while index < total:
+                while len(env.pending_ar) + len(env.pending_aw) < 12 and index < total:
+                    (add_write if index % 3 == 2 else add_read)()
+                    index += 1
+                await env.cycles(1)
+            return
+        read_total, write_total = total - total // 3, total // 3
+        while len(reads) < read_total or len(writes) < write_total:
+            while len(env.pending_ar) < depths[0] and len(reads) < read_total:
+                add_read()
+            while len(env.pending_aw) < depths[1] and len(writes) < write_total:
+                add_write()
             await env.cycles(1)
 
     return reads, writes, run
 
 
-async def batching_run(dut, floor_pct):
+async def batching_run(dut, floor_pct, depths=None):
     wm_high, wm_low, min_batch = 20, 8, 4
     config = Config(
         timing=Timing(t_refi=QUIET_REFI), wm_high=wm_high, wm_low=wm_low, min_wr_batch=min_batch, idle_timeout=255
@@ -539,7 +551,7 @@ async def batching_run(dut, floor_pct):
     await env.cycles(REFRESH_SETTLE_CYCLES)
     rng = random.Random(SEED + 400 + floor_pct)
     first_cycle = env.cycle
-    reads, writes, run = mixed_rows_traffic(env, rng, config, 0, 1, 1800, banks=(0, 1))
+    reads, writes, run = mixed_rows_traffic(env, rng, config, 0, 1, 1800, banks=(0, 1), depths=depths)
     await run()
     await env.drain(limit=3000)
 
@@ -596,19 +608,29 @@ async def test_write_batches(dut):
 
 @cocotb.test()
 async def test_min_write_batch(dut):
-    env, config, batches, occupancy = await batching_run(dut, floor_pct=100)
+    # Reads and writes wait at the mesh on their own, so partition 0 keeps urgent reads queued while batches run
+    env, config, batches, occupancy = await batching_run(dut, floor_pct=100, depths=(8, 8))
     min_batch, wm_low = config.min_wr_batch, config.wm_low
     problems = []
+    counted = 0
     for batch in batches[:-1]:
         first, last = batch[0], batch[-1]
-        entered_at_high = occupancy.writes_at_least(first.cycle) >= config.wm_high
 
-        # An urgent read waits all the time, so a batch entered at WM_HIGH ends after MIN_WR_BATCH WRs. Up to two
-        # more WRs are already picked when the end is seen.
-        if entered_at_high and not min_batch <= len(batch) <= min_batch + 2:
-            problems.append(f"batch from cycle {first.cycle} has {len(batch)} WRs, MIN_WR_BATCH {min_batch}")
+        # The end falls due at the first WR, from the MIN_WR_BATCH-th on, at which an urgent read is seen waiting.
+        # Up to two more WRs are already picked when the end is seen. A batch that runs with no read waiting may
+        # go on to WM_LOW.
+        due = next((index for index in range(min_batch - 1, len(batch))
+                    if occupancy.reads_waiting_at_least(batch[index].cycle) > 0), None)
+        if due is not None:
+            counted += 1
+            if len(batch) > due + 3:
+                problems.append(f"batch from cycle {first.cycle} has {len(batch)} WRs, an urgent read waiting from "
+                                f"WR {due + 1}, MIN_WR_BATCH {min_batch}")
         if len(batch) < min_batch and occupancy.writes_at_least(last.cycle) > wm_low + 2:
             problems.append(f"batch from cycle {first.cycle} ended after {len(batch)} WRs, under MIN_WR_BATCH")
+    cocotb.log.info("%d of %d batches had an urgent read waiting once MIN_WR_BATCH WRs had gone", counted,
+                    len(batches))
+    assert counted >= 5, f"only {counted} batches met an urgent read, so the rule was hardly exercised"
     assert not problems, "; ".join(problems[:6])
 
 

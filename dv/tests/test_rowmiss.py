@@ -1,0 +1,622 @@
+import os
+import random
+from bisect import bisect_left, bisect_right
+from collections import defaultdict
+
+import cocotb
+
+from qdc_tb.device_model import (
+    CMD_ACT,
+    CMD_PRE,
+    CMD_PREAB,
+    CMD_PRESB,
+    CMD_RD,
+    CMD_REFAB,
+    CMD_REFSB,
+    CMD_RFMAB,
+    CMD_RFMSB,
+    CMD_WR,
+    Timing,
+)
+from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, Config, TopEnv
+from qdc_tb.part_model import AcctCfg, ChargeTracer, PartCfg
+from qdc_tb.tlm import STRB_ALL
+
+SEED = int(os.environ.get("QDC_SEED", "1"))
+
+QUIET_REFI = 65535  # no refresh inside a run of a few thousand cycles
+SETTLE_CYCLES = 200  # lets the refresh owed at bring-up go before the traffic
+WATCHDOG_CYCLES = 3000  # from the end of traffic until every request has completed
+MAINTENANCE_LANE = 3
+
+# A request shows to the scheduler at most 4 cycles after its handshake, and a row command is decided at most 4
+# cycles before it issues.
+DECISION_CYCLES = 8
+
+REG_SCRUB_CTRL = 0x120
+REG_SCRUB_INTERVAL = 0x124
+REG_SCRUB_POS = 0x128
+REG_PERF = 0x400
+PERF_DRAM_TIME = 2
+PERF_CAPPED = 4
+LIMITED_NEIGHBOUR_CYCLES = 300
+
+
+def line_addr(line):
+    return line << 6
+
+
+# BRING-UP AND TRAFFIC
+
+
+async def start(dut, config, parts=None, acct=None):
+    """Bring-up with the accounting registers and the given PART_CFG words committed before CTRL.ENABLE."""
+    env = TopEnv(dut, config, SEED)
+    await env.start()
+    await env.bring_up(enable=False)
+    for addr, data in (acct or AcctCfg()).register_writes():
+        await env.reg_write(addr, data)
+    for part, cfg in (parts or {}).items():
+        await env.reg_write(REG_PART_CFG0 + 4 * part, cfg.word())
+    await env.reg_write(REG_PART_COMMIT, 1)
+    await env.enable()
+    await env.cycles(SETTLE_CYCLES)
+    return env
+
+
+class Feeder:
+    """Keeps a number of requests outstanding, each made by make(index) through the mesh queues."""
+
+    def __init__(self, env, make, depth):
+        self.env = env
+        self.make = make
+        self.depth = depth
+        self.requests = []
+        self.live = []
+
+    async def run(self, until):
+        index = 0
+        while self.env.cycle < until:
+            self.live = [request for request in self.live if not request.done.is_set()]
+            while len(self.live) < self.depth:
+                request = self.make(index)
+                index += 1
+                self.live.append(request)
+                self.requests.append(request)
+            await self.env.cycles(1)
+
+
+async def run_traffic(env, feeders, cycles):
+    until = env.cycle + cycles
+    tasks = [cocotb.start_soon(feeder.run(until)) for feeder in feeders]
+    for task in tasks:
+        await task
+
+
+async def finish(env, limit=WATCHDOG_CYCLES):
+    """Waits under an absolute watchdog until every queued and accepted request has completed."""
+    start_cycle = env.cycle
+    while env.pending_ar or env.pending_aw or env.presented_ar or env.presented_aw or env.tlm.outstanding():
+        await env.cycles(1)
+        assert env.cycle - start_cycle <= limit, (
+            f"{env.tlm.outstanding()} requests outstanding and {len(env.pending_ar) + len(env.pending_aw)} not yet "
+            f"accepted {limit} cycles after the traffic stopped (cycle {env.cycle})")
+    env.tlm.check_drained()
+
+
+async def read_back(env, lines, rid=0x7E):
+    """Reads every written line once more, so the model checks each line's final contents."""
+    reads = [env.read(line_addr(line), rid=rid) for line in sorted(set(lines))]
+    await env.wait(reads, limit=WATCHDOG_CYCLES)
+
+
+def reads_of(env, part, bank, rows, rid_base):
+    """Reads of one partition to the given rows of one bank in turn, each to a column of its own."""
+    config = env.config
+
+    def make(index):
+        row = rows[index % len(rows)]
+        return env.read(line_addr(config.encode(*bank, row, index % 128)), rid=rid_base + index % 8, part=part)
+
+    return make
+
+
+def written(feeders):
+    return [request.addr >> 6 for feeder in feeders for request in feeder.requests if request.write]
+
+
+# SLOT-INTERFACE TRACE CHECKS
+
+
+def covers(command, bank):
+    rank, bg, ba = bank
+    if command.rank != rank:
+        return False
+    if command.code in (CMD_PREAB, CMD_REFAB, CMD_RFMAB):
+        return True
+    if command.code in (CMD_PRESB, CMD_REFSB, CMD_RFMSB):
+        return command.ba == ba
+    return (command.bg, command.ba) == (bg, ba)
+
+
+def bank_trace(env, bank, first_cycle=0):
+    return [c for c in env.device.trace if c.cycle >= first_cycle and covers(c, bank)]
+
+
+def unused_rows(env, bank, first_cycle=0):
+    """Rows that a PRE closed before any column command reached them after their ACT."""
+    problems = []
+    opened = None
+    for command in bank_trace(env, bank, first_cycle):
+        if command.lane == MAINTENANCE_LANE:
+            opened = None
+        elif command.code == CMD_ACT:
+            opened = command
+        elif command.code in (CMD_RD, CMD_WR):
+            opened = None
+        elif command.code == CMD_PRE and opened is not None:
+            problems.append((opened.cycle, f"row {opened.row:#x} opened in cycle {opened.cycle} closed in cycle "
+                                           f"{command.cycle} with no column command"))
+            opened = None
+    return problems
+
+
+class RowQueue:
+    """Reads accepted and not yet served, per row of one bank, from the handshakes and the trace."""
+
+    def __init__(self, env, bank, requests):
+        self.accepts = defaultdict(list)
+        self.served = defaultdict(list)
+        for request in requests:
+            if request.write or request.record is None:
+                continue
+            rank, bg, ba, row, _ = env.config.decode(request.addr >> 6)
+            if (rank, bg, ba) == bank:
+                self.accepts[row].append(request.record.cycle)
+        for command in env.device.trace:
+            if command.code == CMD_RD and (command.rank, command.bg, command.ba) == bank:
+                self.served[command.row].append(command.cycle)
+        for cycles in list(self.accepts.values()) + list(self.served.values()):
+            cycles.sort()
+
+    def waiting(self, row, cycle):
+        """At least one read of the row was visible to the scheduler and still unserved when the cycle began."""
+        seen = bisect_right(self.accepts[row], cycle - DECISION_CYCLES)
+        return seen > bisect_left(self.served[row], cycle)
+
+
+def stolen_precharges(env, bank, queue, first_cycle=0):
+    """PREs that closed a row with reads of it queued, so that a row miss of another row forced them.
+
+    The next ACT of the bank must open the row that forced the PRE, never the row it closed. A refresh or RFM of
+    the bank in between releases the reservation. Returns (forced PREs, problems).
+    """
+    forced = 0
+    problems = []
+    open_row = None
+    closed = None
+    for command in bank_trace(env, bank, first_cycle):
+        if command.lane == MAINTENANCE_LANE:
+            open_row = None
+            closed = None
+        elif command.code == CMD_ACT:
+            if closed is not None and command.row == closed[1]:
+                problems.append((closed[0].cycle, f"PRE in cycle {closed[0].cycle} closed row {closed[1]:#x} for "
+                                                  f"another row's miss, and the ACT in cycle {command.cycle} opened it "
+                                                  f"again"))
+            closed = None
+            open_row = command.row
+        elif command.code == CMD_PRE:
+            if open_row is not None and queue.waiting(open_row, command.cycle):
+                forced += 1
+                closed = (command, open_row)
+            open_row = None
+        elif command.ap:
+            open_row = None
+    return forced, problems
+
+
+def log_bank_commands(env, bank, cycle, before=40, after=20):
+    for command in bank_trace(env, bank, cycle - before):
+        if command.cycle > cycle + after:
+            break
+        cocotb.log.info("bank %s: %s", bank, command)
+
+
+def report(env, problems, what):
+    """Fails with the first problems, after logging the commands of the first one's bank around it."""
+    if not problems:
+        return
+    bank, (cycle, _) = problems[0]
+    log_bank_commands(env, bank, cycle)
+    raise AssertionError(f"{len(problems)} {what}: " + "; ".join(text for _, (_, text) in problems[:4]))
+
+
+def conflict_checks(env, banks, first_cycle, least_forced):
+    """The stolen-PRE and unused-row rules on every bank, with enough forced PREs to show the case."""
+    problems = []
+    forced = 0
+    for bank in banks:
+        count, stolen = stolen_precharges(env, bank, RowQueue(env, bank, env.accepted), first_cycle)
+        unused = unused_rows(env, bank, first_cycle)
+        forced += count
+        problems += [(bank, problem) for problem in sorted(stolen + unused)]
+        cocotb.log.info("bank %s: %d PREs forced by a row miss, %d reopened the closed row, %d rows closed unused",
+                        bank, count, len(stolen), len(unused))
+    report(env, problems, "problems")
+    assert forced >= least_forced, f"only {forced} PREs forced by a row miss, so the case was hardly reached"
+
+
+def charges(env, owners):
+    """The charge model fed with the handshakes and the trace, each row owned by one partition."""
+    tracer = ChargeTracer(lambda rank, bg, ba, row, col: owners[row])
+    events = []
+    for request in env.accepted:
+        events.append((request.accept_cycle, 0, request))
+    for command in env.device.trace:
+        events.append((command.cycle, 1, command))
+    for _, kind, item in sorted(events, key=lambda event: event[:2]):
+        if kind == 0:
+            tracer.request_accepted(item.accept_cycle, item.write, item.part, env.config.decode(item.addr >> 6))
+        else:
+            tracer.command(item)
+    return tracer
+
+
+def log_run(env, name, first_cycle):
+    longest = defaultdict(int)
+    for request in env.accepted:
+        if not request.write and hasattr(request, "r_cycle"):
+            longest[request.part] = max(longest[request.part], request.r_cycle - request.accept_cycle)
+    cocotb.log.info("%s: %d requests by cycle %d (%d cycles of traffic and drain), longest read per partition %s",
+                    name, len(env.accepted), env.cycle, env.cycle - first_cycle, dict(sorted(longest.items())))
+
+
+# STOLEN PRE
+
+
+@cocotb.test()
+async def test_rowmiss_stolen_pre(dut):
+    # Partition 1 reads one row and partition 2 another row of the same two banks. Partition 2 has the larger
+    # weight, so it is usually ahead in the order when partition 1's PRE has issued.
+    config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=4, idle_timeout=255)
+    env = await start(dut, config, {1: PartCfg(weight=1), 2: PartCfg(weight=15)})
+    banks = [(0, 3, 1), (1, 6, 2)]
+    first = env.cycle
+    feeders = []
+    for index, bank in enumerate(banks):
+        feeders.append(Feeder(env, reads_of(env, 1, bank, [0x0A0], 0x10 + 8 * index), 3))
+        feeders.append(Feeder(env, reads_of(env, 2, bank, [0x0B0], 0x20 + 8 * index), 5))
+    await run_traffic(env, feeders, 2500)
+    await finish(env)
+    log_run(env, "stolen PRE", first)
+    conflict_checks(env, banks, first, least_forced=20)
+
+    # Every PRE here is forced by a row miss, so each is charged to the partition whose row the next ACT opens
+    tracer = charges(env, {0x0A0: 1, 0x0B0: 2})
+    expected = tracer.usage(0, env.cycle + 1)
+    for part in (1, 2):
+        counted = await env.reg_read(REG_PERF + 64 * part + 8 * PERF_DRAM_TIME)
+        cocotb.log.info("partition %d: DRAM_TIME %d, model %d", part, counted, expected[part])
+        assert counted == expected[part], f"partition {part} DRAM_TIME {counted}, model {expected[part]}"
+
+
+# WRITE BATCH AGAINST A FRESHLY OPENED READ ROW
+
+
+@cocotb.test()
+async def test_rowmiss_write_batch_keeps_read_row(dut):
+    # Partition 1 reads row misses and partition 2 writes other rows of the same banks, so write batches start
+    # with write misses to banks whose row was just opened for a read. A long tRCD widens the span from a read's
+    # ACT to its RD.
+    config = Config(timing=Timing(t_rcd=64, t_refi=QUIET_REFI), wm_high=8, wm_low=2, min_wr_batch=2)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 100)
+    banks = [(0, 2, 0), (0, 5, 3), (1, 1, 2), (1, 6, 1)]
+    read_rows = [0x300, 0x301, 0x302]
+    write_rows = [0x400, 0x401]
+
+    def read(index):
+        line = config.encode(*rng.choice(banks), rng.choice(read_rows), rng.randrange(128))
+        return env.read(line_addr(line), rid=index % 8, part=1)
+
+    def write(index):
+        line = config.encode(*rng.choice(banks), rng.choice(write_rows), rng.randrange(128))
+        return env.write(line_addr(line), rng.randbytes(64), wid=8 + index % 8, part=2)
+
+    first = env.cycle
+    feeders = [Feeder(env, read, 8), Feeder(env, write, 3)]
+    await run_traffic(env, feeders, 3000)
+    await finish(env)
+    log_run(env, "write batch beside read rows", first)
+
+    # Read rows opened by an ACT that saw a WR, on any bank, up to the bank's next column command
+    trace = [c for c in env.device.trace if c.cycle >= first]
+    wr_cycles = [c.cycle for c in trace if c.code == CMD_WR]
+    cut_in = 0
+    for bank in banks:
+        events = [c for c in trace if covers(c, bank)]
+        for index, command in enumerate(events):
+            if command.code != CMD_ACT or command.row not in read_rows:
+                continue
+            end = next((c.cycle for c in events[index + 1:] if c.code in (CMD_RD, CMD_WR)), env.cycle)
+            cut_in += bisect_right(wr_cycles, end) > bisect_right(wr_cycles, command.cycle)
+    cocotb.log.info("%d write batches reached a bank whose read row had not yet had its RD", cut_in)
+    report(env, [(bank, problem) for bank in banks for problem in unused_rows(env, bank, first)], "rows closed unused")
+    await read_back(env, written(feeders))
+
+
+# HANG CASES
+
+
+@cocotb.test()
+async def test_rowmiss_fill_withdrawn(dut):
+    # Device 3 is stuck, so every scrub read is corrected and its write-back in entry 63 needs a fill. Host reads
+    # of other rows make those fills row misses, and a full host write of each scrubbed line, sent a random time
+    # after its scrub RD, withdraws the fill when it lands before the fill's RD. Partition 3 adds partial writes
+    # overwritten in full a few cycles later. The ports do not show whether a withdrawal fell between a PRE and
+    # its ACT, so the traffic repeats the race many times.
+    config = Config(timing=Timing(t_refi=QUIET_REFI))
+    env = await start(dut, config)
+    rng = random.Random(SEED + 200)
+    env.device.corrupt(3, "stuck", 0x5)
+    scrub_row = 0x40
+    await env.reg_write(REG_SCRUB_INTERVAL, 0)
+    await env.reg_write(REG_SCRUB_POS, config.encode(0, 0, 0, scrub_row, 0))
+    await env.reg_write(REG_SCRUB_CTRL, 1)
+    first = env.cycle
+    until = first + 4000
+
+    def host_read(index):
+        line = config.encode(0, rng.randrange(8), 0, rng.choice([0x41, 0x42]), rng.randrange(128))
+        return env.read(line_addr(line), rid=index % 8, part=1)
+
+    state = {"pair": None}
+
+    def partial_then_full(index):
+        if state["pair"] is None:
+            line = config.encode(0, rng.randrange(8), 0, 0x43, rng.randrange(128))
+            state["pair"] = line
+            return env.write(line_addr(line), rng.randbytes(64), strb=rng.randrange(1, STRB_ALL), wid=0x20, part=3)
+        line, state["pair"] = state["pair"], None
+        return env.write(line_addr(line), rng.randbytes(64), wid=0x21, part=3)
+
+    async def overwrite_scrubbed():
+        scanned = 0
+        due = []
+        scrubbed = set()
+        while env.cycle < until:
+            for command in env.device.trace[scanned:]:
+                key = (command.rank, command.ba, command.row)
+                if command.code == CMD_RD and key == (0, 0, scrub_row):
+                    line = config.encode(0, command.bg, 0, scrub_row, command.col >> 4)
+                    if line not in scrubbed:
+                        scrubbed.add(line)
+                        due.append((env.cycle + rng.randrange(4, 40), line))
+            scanned = len(env.device.trace)
+            for entry in [entry for entry in due if entry[0] <= env.cycle]:
+                due.remove(entry)
+                env.write(line_addr(entry[1]), rng.randbytes(64), wid=0x30, part=2)
+            await env.cycles(1)
+        return scrubbed
+
+    feeders = [Feeder(env, host_read, 2), Feeder(env, partial_then_full, 2)]
+    task = cocotb.start_soon(overwrite_scrubbed())
+    await run_traffic(env, feeders, until - env.cycle)
+    scrubbed = await task
+    await env.reg_write(REG_SCRUB_CTRL, 0)
+    await finish(env)
+    log_run(env, "fill withdrawn", first)
+
+    # A scrubbed line with one RD had its fill withdrawn or its write-back merged into the host write
+    rds = defaultdict(int)
+    for command in env.device.trace:
+        if command.cycle >= first and command.code == CMD_RD and (command.rank, command.ba, command.row) == (
+                0, 0, scrub_row):
+            rds[(command.bg, command.col)] += 1
+    lone = sum(1 for count in rds.values() if count == 1)
+    cocotb.log.info("%d lines scrubbed, %d of them with no fill RD", len(scrubbed), lone)
+    assert len(scrubbed) >= 20, f"only {len(scrubbed)} scrub reads beside the host traffic"
+    await read_back(env, written(feeders) + [request.addr >> 6 for request in env.accepted if request.part == 2])
+
+
+@cocotb.test()
+async def test_rowmiss_enable_cleared(dut):
+    # Row conflicts of two partitions in two banks, with CTRL.ENABLE cleared at random points. Everything accepted
+    # must complete with ENABLE clear. Where each clear falls against a PRE and its ACT is not visible at the ports.
+    config = Config(timing=Timing(t_refi=QUIET_REFI))
+    env = await start(dut, config)
+    rng = random.Random(SEED + 300)
+    banks = [(0, 1, 1), (1, 4, 0)]
+
+    def mixed(part, rows):
+        def make(index):
+            line = config.encode(*rng.choice(banks), rng.choice(rows), rng.randrange(128))
+            if rng.random() < 0.3:
+                return env.write(line_addr(line), rng.randbytes(64), wid=16 * part + index % 8, part=part)
+            return env.read(line_addr(line), rid=16 * part + index % 8, part=part)
+
+        return make
+
+    first = env.cycle
+    feeders = [Feeder(env, mixed(1, [0x10, 0x11]), 4), Feeder(env, mixed(2, [0x20, 0x21]), 4)]
+    for _ in range(8):
+        await run_traffic(env, feeders, rng.randrange(60, 200))
+        result = await env.apb_access(REG_CTRL, True, config.ctrl & ~1)
+        assert result[0] == 0, "CTRL write clearing ENABLE got PSLVERR"
+        env.axi_may_accept = False
+        cleared = env.cycle
+        while env.tlm.outstanding():
+            await env.cycles(1)
+            assert env.cycle - cleared <= WATCHDOG_CYCLES, (
+                f"{env.tlm.outstanding()} accepted requests not complete {WATCHDOG_CYCLES} cycles after ENABLE was "
+                f"cleared in cycle {cleared}")
+        cocotb.log.info("ENABLE cleared in cycle %d, every accepted request complete by cycle %d", cleared, env.cycle)
+        env.axi_may_accept = True
+        await env.apb_access(REG_CTRL, True, config.ctrl)
+    await finish(env)
+    log_run(env, "ENABLE cleared", first)
+    await read_back(env, written(feeders))
+
+
+async def two_row_conflicts(env, banks, cycles):
+    """Partition 1 reads one row and partition 2 another row of each bank, so every switch is a forced PRE."""
+    feeders = []
+    for index, bank in enumerate(banks):
+        feeders.append(Feeder(env, reads_of(env, 1, bank, [0x50 + index], 0x10 + 8 * index), 3))
+        feeders.append(Feeder(env, reads_of(env, 2, bank, [0x58 + index], 0x20 + 8 * index), 5))
+    await run_traffic(env, feeders, cycles)
+    await finish(env)
+
+
+async def limited_reserver(dut, reserver, acct, name):
+    """Partition 1 under a ceiling or ACT limit beside partition 2 in two banks, with HIT_CAP 4 so that partition 1's
+    row misses get their PREs while partition 2 streams hits."""
+    config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=4, idle_timeout=255)
+    env = await start(dut, config, {1: reserver, 2: PartCfg(weight=1)}, acct)
+    banks = [(0, 6, 2), (1, 0, 3)]
+    first = env.cycle
+    await two_row_conflicts(env, banks, 3 * acct.window_len)
+    log_run(env, name, first)
+    conflict_checks(env, banks, first, least_forced=20)
+
+    # A bank left to partition 1 until its cap or ACT limit ends would hold partition 2's reads for hundreds of
+    # cycles. Unhindered, they wait for partition 1's hits, one PRE and one ACT.
+    longest = max(r.r_cycle - r.accept_cycle for r in env.accepted if r.part == 2)
+    assert longest <= LIMITED_NEIGHBOUR_CYCLES, f"a read of partition 2 waited {longest} cycles beside partition 1"
+    return env
+
+
+@cocotb.test()
+async def test_rowmiss_capped_reserver(dut):
+    # A 5% ceiling is reached early in each 1,000-cycle window, often between a PRE of partition 1 and its ACT.
+    acct = AcctCfg(window_len=1000)
+    env = await limited_reserver(dut, PartCfg(weight=4, ceil_pct=5), acct, "capped reserver")
+    capped = await env.reg_read(REG_PERF + 64 + 8 * PERF_CAPPED)
+    cocotb.log.info("partition 1 capped for %d cycles", capped)
+    assert capped > acct.window_len, f"partition 1 was capped for only {capped} cycles"
+
+
+@cocotb.test()
+async def test_rowmiss_act_limited_reserver(dut):
+    # One ACT per 48-cycle ACT window over two banks, so partition 1 is ACT-limited most of the time.
+    acct = AcctCfg(window_len=1000, act_window=48)
+    await limited_reserver(dut, PartCfg(weight=4, act_limit=1), acct, "ACT-limited reserver")
+
+
+async def forced_write_storm(dut, beside_stream):
+    """Partition 1 reads row misses in one bank, and partition 2 storms three lines of another row of the same bank
+    with partial and full writes and reads, so forced write mode comes while the bank's open row waits for a read's
+    RD. Short phy_ready drops leave picked WRs unsent, as in the forced write mode test. The ports do not show when
+    forced write mode is on."""
+    config = Config(timing=Timing(t_refi=QUIET_REFI))
+    env = await start(dut, config)
+    rng = random.Random(SEED + 500 + beside_stream)
+    bank = (0, 4, 2)
+    storm = [config.encode(*bank, 0x90, col) for col in (3, 4, 5)]
+
+    def storm_request(index):
+        line = rng.choice(storm)
+        if rng.random() < 0.6:
+            strb = rng.randrange(1, STRB_ALL) if rng.random() < 0.6 else STRB_ALL
+            return env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=0x20 + index % 4, part=2)
+        return env.read(line_addr(line), rid=0x28 + index % 4, part=2)
+
+    def other_banks(index):
+        line = config.encode(1, rng.randrange(8), rng.randrange(4), rng.randrange(4), rng.randrange(128))
+        return env.write(line_addr(line), rng.randbytes(64), wid=0x30 + index % 4, part=3)
+
+    first = env.cycle
+    env.phy_ready_low.update(c for c in range(first, first + 3000) if rng.random() < 0.05)
+    feeders = [Feeder(env, reads_of(env, 1, bank, [0x80, 0x81], 0x10), 3), Feeder(env, storm_request, 6)]
+    if beside_stream:
+        feeders.append(Feeder(env, other_banks, 4))
+    await run_traffic(env, feeders, 3000)
+    await finish(env)
+    log_run(env, "forced write mode on a read row", first)
+    await read_back(env, written(feeders))
+
+
+@cocotb.test()
+async def test_rowmiss_forced_write_on_read_row(dut):
+    # Every queued write is to the bank whose open row waits for a read's RD
+    await forced_write_storm(dut, beside_stream=False)
+
+
+@cocotb.test()
+async def test_rowmiss_forced_write_beside_write_stream(dut):
+    # Partition 3 streams writes to the other rank, so some other write can always drain while the forcing write
+    # waits behind the read's row
+    await forced_write_storm(dut, beside_stream=True)
+
+
+@cocotb.test()
+async def test_rowmiss_refresh_on_reserved_bank(dut):
+    # Same-bank refresh every 200 cycles with a postponement budget of one, beside row conflicts of two partitions
+    # in one bank set. The device model checks the refresh deadline and the block before a refresh.
+    timing = Timing(t_refi=1606, t_rfc=200, t_rfcsb=100, postpone_max=1)
+    config = Config(timing=timing, ref_same_bank=True, hit_cap=4)
+    env = await start(dut, config)
+    banks = [(0, 2, 1), (0, 7, 1)]
+    first = env.cycle
+    await two_row_conflicts(env, banks, 3000)
+    log_run(env, "refresh on a reserved bank", first)
+    refreshes = env.device.set_refreshes(0, 1)
+    cocotb.log.info("%d refreshes of the bank set", refreshes)
+    assert refreshes >= 10, f"only {refreshes} refreshes of the bank set"
+    conflict_checks(env, banks, first, least_forced=20)
+
+
+@cocotb.test()
+async def test_rowmiss_rfm_on_reserved_bank(dut):
+    # RH_THRESHOLD 2 turns a bank RFM-pending at the second ACT of a row, often between a PRE and its ACT. With
+    # tRCD 48 the RD of a row whose ACT made the bank pending falls after the sixth cycle, so it waits for the RFM.
+    # Both banks are in one bank set, so each RFMsb mitigates both.
+    config = Config(timing=Timing(t_refi=QUIET_REFI, t_rcd=48, rh_threshold=2), hit_cap=4)
+    env = await start(dut, config)
+    banks = [(1, 3, 2), (1, 5, 2)]
+    first = env.cycle
+    await two_row_conflicts(env, banks, 2500)
+    log_run(env, "RFM on a reserved bank", first)
+    mitigations = len([m for m in env.device.mitigations if m[2] == 1])
+    cocotb.log.info("%d RFMs of rank 1", mitigations)
+    assert mitigations >= 10, f"only {mitigations} RFMs under the row conflicts"
+    conflict_checks(env, banks, first, least_forced=20)
+
+
+@cocotb.test()
+async def test_rowmiss_urgent_wants_reserved_bank(dut):
+    # Partition 2 has a floor it never reaches, so it is urgent whenever it waits. Its row shares the bank with
+    # partition 1's row, and HIT_CAP 4 lets partition 1's row misses in.
+    config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=4, idle_timeout=255)
+    env = await start(dut, config, {1: PartCfg(weight=15), 2: PartCfg(weight=1, floor_pct=100)})
+    banks = [(0, 5, 0), (1, 2, 2)]
+    first = env.cycle
+    feeders = []
+    for index, bank in enumerate(banks):
+        feeders.append(Feeder(env, reads_of(env, 1, bank, [0x0C0], 0x10 + 8 * index), 3))
+        feeders.append(Feeder(env, reads_of(env, 2, bank, [0x0D0], 0x20 + 8 * index), 5))
+    await run_traffic(env, feeders, 2500)
+    await finish(env)
+    log_run(env, "urgent partition on a reserved bank", first)
+    conflict_checks(env, banks, first, least_forced=20)
+
+
+@cocotb.test()
+async def test_rowmiss_hit_cap_meets_kept_row(dut):
+    # HIT_CAP 1 with phy_ready low in a quarter of the cycles. A column command picked but dropped counts in the
+    # streak, so the cap is often reached before the first column command of a row just opened for a request.
+    config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=1, idle_timeout=255)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 900)
+    banks = [(0, 7, 3), (1, 1, 1)]
+    first = env.cycle
+    env.phy_ready_low.update(c for c in range(first, first + 3000) if rng.random() < 0.25)
+    feeders = []
+    for index, bank in enumerate(banks):
+        feeders.append(Feeder(env, reads_of(env, 1, bank, [0x0E0], 0x10 + 8 * index), 4))
+        feeders.append(Feeder(env, reads_of(env, 2, bank, [0x0F0], 0x20 + 8 * index), 4))
+    await run_traffic(env, feeders, 2500)
+    await finish(env)
+    log_run(env, "HIT_CAP meets a kept row", first)
+    conflict_checks(env, banks, first, least_forced=20)
