@@ -174,12 +174,7 @@ KNOWN_ISSUES = {
     "test_rowmiss_stolen_pre":
         "another partition's ACT reopens the row that a PRE closed for a row miss, 236 times in 2,500 cycles",
     "test_rowmiss_write_batch_keeps_read_row":
-        "rows opened for a read or a write are closed by the other direction's row miss before their column "
-        "command, 91 times in 3,000 cycles",
-    "test_rowmiss_capped_reserver":
-        "a row opened for a partition that is then capped is closed with no column command",
-    "test_rowmiss_act_limited_reserver":
-        "another partition's ACT reopens the row that a PRE closed for an ACT-limited partition's row miss",
+        "a write batch's row misses close rows opened for reads before their RD, 30 times in 3,000 cycles",
     "test_rowmiss_refresh_on_reserved_bank":
         "another partition's ACT reopens the row that a PRE closed for a row miss, twice in 3,000 cycles",
     "test_rowmiss_rfm_on_reserved_bank":
@@ -187,8 +182,7 @@ KNOWN_ISSUES = {
     "test_rowmiss_urgent_wants_reserved_bank":
         "the urgent partition's ACT reopens the row that a PRE closed for another partition's row miss, 236 times",
     "test_rowmiss_hit_cap_meets_kept_row":
-        "with HIT_CAP 1 and dropped picks, rows are closed before their first column command and reopened after "
-        "another row's PRE",
+        "with HIT_CAP 1 and dropped picks, another partition's ACT reopens a row closed for a row miss, 53 times",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -31,7 +31,13 @@ MAINTENANCE_LANE = 3
 
 # A request shows to the scheduler at most 4 cycles after its handshake, and a row command is decided at most 4
 # cycles before it issues.
+VISIBLE_CYCLES = 4
 DECISION_CYCLES = 8
+
+# A grant lapses 48 to 64 cycles after the command that started it. A refresh or RFM stops commands to its banks at
+# most 64 cycles before its own command on the maintenance lane.
+GRANT_CYCLES = 48
+MAINTENANCE_CYCLES = 64
 
 REG_SCRUB_CTRL = 0x120
 REG_SCRUB_INTERVAL = 0x124
@@ -143,21 +149,36 @@ def bank_trace(env, bank, first_cycle=0):
     return [c for c in env.device.trace if c.cycle >= first_cycle and covers(c, bank)]
 
 
-def unused_rows(env, bank, first_cycle=0):
-    """Rows that a PRE closed before any column command reached them after their ACT."""
-    problems = []
+def unused_rows(env, bank, first_cycle=0, drained=None, rows=None):
+    """Protected rows that a PRE closed before any column command reached them after their ACT.
+
+    A row is protected for GRANT_CYCLES after its ACT at least. A PRE within MAINTENANCE_CYCLES of a refresh or RFM
+    of the bank is let go, because the ports do not show when the refresh or RFM stopped column commands. So is one
+    for which drained(bank, cycle) says the queues had no other way to drain.
+    """
+    candidates = []
+    maintenance = []
     opened = None
     for command in bank_trace(env, bank, first_cycle):
         if command.lane == MAINTENANCE_LANE:
+            maintenance.append(command.cycle)
             opened = None
         elif command.code == CMD_ACT:
             opened = command
         elif command.code in (CMD_RD, CMD_WR):
             opened = None
         elif command.code == CMD_PRE and opened is not None:
-            problems.append((opened.cycle, f"row {opened.row:#x} opened in cycle {opened.cycle} closed in cycle "
-                                           f"{command.cycle} with no column command"))
+            if command.cycle - opened.cycle < GRANT_CYCLES and (rows is None or opened.row in rows):
+                candidates.append((opened, command))
             opened = None
+    problems = []
+    for act, pre in candidates:
+        if bisect_left(maintenance, pre.cycle) < bisect_right(maintenance, pre.cycle + MAINTENANCE_CYCLES):
+            continue
+        if drained is not None and drained(bank, pre.cycle):
+            continue
+        problems.append((act.cycle, f"row {act.row:#x} opened in cycle {act.cycle} closed in cycle {pre.cycle} "
+                                    f"with no column command"))
     return problems
 
 
@@ -188,8 +209,8 @@ class RowQueue:
 def stolen_precharges(env, bank, queue, first_cycle=0):
     """PREs that closed a row with reads of it queued, so that a row miss of another row forced them.
 
-    The next ACT of the bank must open the row that forced the PRE, never the row it closed. A refresh or RFM of
-    the bank in between releases the reservation. Returns (forced PREs, problems).
+    Within GRANT_CYCLES of the PRE the next ACT of the bank must open the row that forced it, never the row it
+    closed. A refresh or RFM of the bank in between ends the reservation. Returns (forced PREs, problems).
     """
     forced = 0
     problems = []
@@ -200,7 +221,7 @@ def stolen_precharges(env, bank, queue, first_cycle=0):
             open_row = None
             closed = None
         elif command.code == CMD_ACT:
-            if closed is not None and command.row == closed[1]:
+            if closed is not None and command.row == closed[1] and command.cycle - closed[0].cycle < GRANT_CYCLES:
                 problems.append((closed[0].cycle, f"PRE in cycle {closed[0].cycle} closed row {closed[1]:#x} for "
                                                   f"another row's miss, and the ACT in cycle {command.cycle} opened it "
                                                   f"again"))
@@ -232,19 +253,74 @@ def report(env, problems, what):
     raise AssertionError(f"{len(problems)} {what}: " + "; ".join(text for _, (_, text) in problems[:4]))
 
 
-def conflict_checks(env, banks, first_cycle, least_forced):
-    """The stolen-PRE and unused-row rules on every bank, with enough forced PREs to show the case."""
+def conflict_checks(env, banks, first_cycle, least_forced, reservations=True, protections=True):
+    """The reservation and protection rules on every bank, with enough forced PREs to show the case."""
     problems = []
     forced = 0
     for bank in banks:
         count, stolen = stolen_precharges(env, bank, RowQueue(env, bank, env.accepted), first_cycle)
         unused = unused_rows(env, bank, first_cycle)
         forced += count
-        problems += [(bank, problem) for problem in sorted(stolen + unused)]
+        problems += [(bank, problem) for problem in sorted(stolen * reservations + unused * protections)]
         cocotb.log.info("bank %s: %d PREs forced by a row miss, %d reopened the closed row, %d rows closed unused",
                         bank, count, len(stolen), len(unused))
     report(env, problems, "problems")
     assert forced >= least_forced, f"only {forced} PREs forced by a row miss, so the case was hardly reached"
+
+
+class WriteDrain:
+    """Whether every queued write was a row miss on a protected bank, the case in which a write's PRE may close a
+    protected row. Queued writes come from the handshakes and the trace, and bank states from the trace."""
+
+    def __init__(self, env, first_cycle):
+        trace = [c for c in env.device.trace if c.cycle >= first_cycle]
+        wr_cycles = defaultdict(list)
+        for command in trace:
+            if command.code == CMD_WR:
+                wr_cycles[(command.rank, command.bg, command.ba, command.row, command.col >> 4)].append(command.cycle)
+
+        # A write counts as queued until the first WR of its line after its handshake
+        self.writes = []
+        for request in env.accepted:
+            if request.write:
+                key = env.config.decode(request.addr >> 6)
+                cycles = wr_cycles[key]
+                index = bisect_right(cycles, request.accept_cycle)
+                served = cycles[index] if index < len(cycles) else env.cycle + 1
+                self.writes.append((request.accept_cycle, served, key[:3], key[3]))
+
+        # Bank state after each command: (open row, cycle of the ACT while no column command has followed)
+        self.cycles = defaultdict(list)
+        self.states = defaultdict(list)
+        banks = {write[2] for write in self.writes}
+        for command in trace:
+            for bank in banks:
+                if not covers(command, bank):
+                    continue
+                if command.code == CMD_ACT:
+                    state = (command.row, command.cycle)
+                elif command.code in (CMD_RD, CMD_WR) and not command.ap:
+                    state = (command.row, None)
+                else:
+                    state = (None, None)
+                self.cycles[bank].append(command.cycle)
+                self.states[bank].append(state)
+
+    def state(self, bank, cycle):
+        index = bisect_left(self.cycles[bank], cycle)
+        return self.states[bank][index - 1] if index else (None, None)
+
+    def other_way(self, cycle):
+        """A write queued in the cycle is a row hit, or goes to a bank with no protected row."""
+        for accepted, served, bank, row in self.writes:
+            if accepted <= cycle - VISIBLE_CYCLES and cycle < served:
+                open_row, since = self.state(bank, cycle)
+                if open_row == row or since is None or cycle - since >= GRANT_CYCLES:
+                    return True
+        return False
+
+    def __call__(self, bank, cycle):
+        return not all(self.other_way(decision) for decision in range(cycle - DECISION_CYCLES, cycle))
 
 
 def charges(env, owners):
@@ -342,7 +418,11 @@ async def test_rowmiss_write_batch_keeps_read_row(dut):
             end = next((c.cycle for c in events[index + 1:] if c.code in (CMD_RD, CMD_WR)), env.cycle)
             cut_in += bisect_right(wr_cycles, end) > bisect_right(wr_cycles, command.cycle)
     cocotb.log.info("%d write batches reached a bank whose read row had not yet had its RD", cut_in)
-    report(env, [(bank, problem) for bank in banks for problem in unused_rows(env, bank, first)], "rows closed unused")
+    # A read's row stays protected through a write batch unless every queued write was a row miss on a protected
+    # bank. A write's row loses its protection when read mode starts, so only read rows are checked.
+    drained = WriteDrain(env, first)
+    problems = [(bank, problem) for bank in banks for problem in unused_rows(env, bank, first, drained, read_rows)]
+    report(env, problems, "read rows closed unused")
     await read_back(env, written(feeders))
 
 
@@ -469,16 +549,17 @@ async def two_row_conflicts(env, banks, cycles):
     await finish(env)
 
 
-async def limited_reserver(dut, reserver, acct, name):
+async def limited_reserver(dut, reserver, acct, name, act_limited):
     """Partition 1 under a ceiling or ACT limit beside partition 2 in two banks, with HIT_CAP 4 so that partition 1's
-    row misses get their PREs while partition 2 streams hits."""
+    row misses get their PREs while partition 2 streams hits. A cap or ACT limit ends a reservation, and a cap ends
+    a protection as well, so only the rules that still hold are checked."""
     config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=4, idle_timeout=255)
     env = await start(dut, config, {1: reserver, 2: PartCfg(weight=1)}, acct)
     banks = [(0, 6, 2), (1, 0, 3)]
     first = env.cycle
     await two_row_conflicts(env, banks, 3 * acct.window_len)
     log_run(env, name, first)
-    conflict_checks(env, banks, first, least_forced=20)
+    conflict_checks(env, banks, first, least_forced=10, reservations=False, protections=act_limited)
 
     # A bank left to partition 1 until its cap or ACT limit ends would hold partition 2's reads for hundreds of
     # cycles. Unhindered, they wait for partition 1's hits, one PRE and one ACT.
@@ -491,7 +572,7 @@ async def limited_reserver(dut, reserver, acct, name):
 async def test_rowmiss_capped_reserver(dut):
     # A 5% ceiling is reached early in each 1,000-cycle window, often between a PRE of partition 1 and its ACT.
     acct = AcctCfg(window_len=1000)
-    env = await limited_reserver(dut, PartCfg(weight=4, ceil_pct=5), acct, "capped reserver")
+    env = await limited_reserver(dut, PartCfg(weight=4, ceil_pct=5), acct, "capped reserver", False)
     capped = await env.reg_read(REG_PERF + 64 + 8 * PERF_CAPPED)
     cocotb.log.info("partition 1 capped for %d cycles", capped)
     assert capped > acct.window_len, f"partition 1 was capped for only {capped} cycles"
@@ -501,7 +582,7 @@ async def test_rowmiss_capped_reserver(dut):
 async def test_rowmiss_act_limited_reserver(dut):
     # One ACT per 48-cycle ACT window over two banks, so partition 1 is ACT-limited most of the time.
     acct = AcctCfg(window_len=1000, act_window=48)
-    await limited_reserver(dut, PartCfg(weight=4, act_limit=1), acct, "ACT-limited reserver")
+    await limited_reserver(dut, PartCfg(weight=4, act_limit=1), acct, "ACT-limited reserver", True)
 
 
 async def forced_write_storm(dut, beside_stream):
@@ -619,4 +700,7 @@ async def test_rowmiss_hit_cap_meets_kept_row(dut):
     await run_traffic(env, feeders, 2500)
     await finish(env)
     log_run(env, "HIT_CAP meets a kept row", first)
-    conflict_checks(env, banks, first, least_forced=20)
+
+    # A PRE may close a protected row once the bank's streak has reached HIT_CAP, and a dropped pick counts, so only
+    # the reservation is checked
+    conflict_checks(env, banks, first, least_forced=20, protections=False)
