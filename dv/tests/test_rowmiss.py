@@ -431,11 +431,11 @@ async def test_rowmiss_write_batch_keeps_read_row(dut):
 
 @cocotb.test()
 async def test_rowmiss_fill_withdrawn(dut):
-    # Device 3 is stuck, so every scrub read is corrected and its write-back in entry 63 needs a fill. Host reads
-    # of other rows make those fills row misses, and a full host write of each scrubbed line, sent a random time
-    # after its scrub RD, withdraws the fill when it lands before the fill's RD. Partition 3 adds partial writes
-    # overwritten in full a few cycles later. The ports do not show whether a withdrawal fell between a PRE and
-    # its ACT, so the traffic repeats the race many times.
+    # Partition 3 writes a line in part and then in full a random few cycles later, so the partial write's fill
+    # can be withdrawn after its PRE. Device 3 is stuck, so every scrub read is corrected and its write-back needs
+    # a fill as well, which a full host write of the line sent a random time after the scrub RD withdraws. Host
+    # reads of other rows of the same banks make the fills row misses. The ports do not show whether a withdrawal
+    # fell between a PRE and its ACT, so the traffic repeats the race many times.
     config = Config(timing=Timing(t_refi=QUIET_REFI))
     env = await start(dut, config)
     rng = random.Random(SEED + 200)
@@ -451,15 +451,16 @@ async def test_rowmiss_fill_withdrawn(dut):
         line = config.encode(0, rng.randrange(8), 0, rng.choice([0x41, 0x42]), rng.randrange(128))
         return env.read(line_addr(line), rid=index % 8, part=1)
 
-    state = {"pair": None}
+    pairs = []
 
-    def partial_then_full(index):
-        if state["pair"] is None:
+    async def partial_then_full():
+        while env.cycle < until:
             line = config.encode(0, rng.randrange(8), 0, 0x43, rng.randrange(128))
-            state["pair"] = line
-            return env.write(line_addr(line), rng.randbytes(64), strb=rng.randrange(1, STRB_ALL), wid=0x20, part=3)
-        line, state["pair"] = state["pair"], None
-        return env.write(line_addr(line), rng.randbytes(64), wid=0x21, part=3)
+            partial = env.write(line_addr(line), rng.randbytes(64), strb=rng.randrange(1, STRB_ALL), wid=0x20, part=3)
+            await env.cycles(rng.randrange(2, 30))
+            full = env.write(line_addr(line), rng.randbytes(64), wid=0x21, part=3)
+            pairs.append(line)
+            await env.wait([partial, full], limit=WATCHDOG_CYCLES)
 
     async def overwrite_scrubbed():
         scanned = 0
@@ -480,10 +481,10 @@ async def test_rowmiss_fill_withdrawn(dut):
             await env.cycles(1)
         return scrubbed
 
-    feeders = [Feeder(env, host_read, 2), Feeder(env, partial_then_full, 2)]
-    task = cocotb.start_soon(overwrite_scrubbed())
-    await run_traffic(env, feeders, until - env.cycle)
-    scrubbed = await task
+    tasks = [cocotb.start_soon(overwrite_scrubbed()), cocotb.start_soon(partial_then_full())]
+    await run_traffic(env, [Feeder(env, host_read, 2)], until - env.cycle)
+    scrubbed = await tasks[0]
+    await tasks[1]
     await env.reg_write(REG_SCRUB_CTRL, 0)
     await finish(env)
     log_run(env, "fill withdrawn", first)
@@ -495,9 +496,12 @@ async def test_rowmiss_fill_withdrawn(dut):
                 0, 0, scrub_row):
             rds[(command.bg, command.col)] += 1
     lone = sum(1 for count in rds.values() if count == 1)
-    cocotb.log.info("%d lines scrubbed, %d of them with no fill RD", len(scrubbed), lone)
+    fills = {(c.bg, c.col >> 4) for c in env.device.trace if c.cycle >= first and c.code == CMD_RD and c.row == 0x43}
+    unfilled = sum(1 for line in pairs if config.decode(line)[1::3] not in fills)
+    cocotb.log.info("%d lines scrubbed, %d of them with no fill RD, %d of %d partial writes with no fill RD",
+                    len(scrubbed), lone, unfilled, len(pairs))
     assert len(scrubbed) >= 20, f"only {len(scrubbed)} scrub reads beside the host traffic"
-    await read_back(env, written(feeders) + [request.addr >> 6 for request in env.accepted if request.part == 2])
+    await read_back(env, [request.addr >> 6 for request in env.accepted if request.write])
 
 
 @cocotb.test()
