@@ -10,8 +10,8 @@ module qdc_sched_select
     input  logic                            rst_ni,
     input  logic                            pick_enable_i,
     input  logic                            write_mode_i,
-    input  qdc_sched_entry_t                entry_i             [DEPTH],
-    input  logic             [   DEPTH-1:0] older_same_part_i   [DEPTH],
+    input  qdc_sched_entry_t                entry_i               [DEPTH],
+    input  logic             [   DEPTH-1:0] older_same_part_i     [DEPTH],
     input  logic             [   DEPTH-1:0] locked_i,
     input  logic             [NUM_PART-1:0] part_capped_i,
     input  logic             [NUM_PART-1:0] part_act_limited_i,
@@ -19,6 +19,10 @@ module qdc_sched_select
     input  logic             [NUM_PART-1:0] part_lag_held_i,
     input  logic             [NUM_BANK-1:0] bank_col_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
+    input  logic             [NUM_BANK-1:0] bank_reserved_act_ok_i,
+    input  logic                            reserved_act_ready_i,
+    input  logic             [   DEPTH-1:0] reserve_owner_i,
+    input  logic             [NUM_BANK-1:0] bank_protected_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_i,
     input  logic             [NUM_BANK-1:0] bank_hit_live_i,
@@ -39,6 +43,8 @@ module qdc_sched_select
     output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
     output logic                            row_has_s1a_o,
+    output logic                            free_work_s1a_o,
+    output logic                            protected_work_s1a_o,
     output logic                            host_pending_s1a_o,
     output logic                            fill_pending_s1a_o,
     output logic                            urgent_pending_s1a_o
@@ -74,7 +80,11 @@ module qdc_sched_select
   logic [DEPTH-1:0] urgent;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
+  logic [DEPTH-1:0] act_plain;
+  logic [DEPTH-1:0] act_reserved;
   logic [DEPTH-1:0] pre_cand;
+  logic [DEPTH-1:0] work_free;
+  logic [DEPTH-1:0] work_protected;
   logic [DEPTH-1:0] hit_valid;
   logic [DEPTH-1:0] hit_live;
   logic [DEPTH-1:0] miss_live;
@@ -114,15 +124,25 @@ module qdc_sched_select
     // An ACT-limited partition's PRE would only close a row it cannot reopen. A lag-held PRE
     // still goes where live hits wait, because only a capped hit streak lets a PRE pass them, and
     // those hits need the bank closed.
-    assign act_cand[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
+    assign act_plain[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
         && !lag_held[j];
     assign pre_cand[j] = wants && !held[j] && !entry_i[j].hit
         && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
         && !(lag_held[j] && !bank_hit_live_i[bank]);
+    // The ACT of a granted row miss goes in either direction and is not lag-held. In a priority
+    // cycle of the bank unit the plain candidates are put aside.
+    assign act_reserved[j] = pick_enable_i && entry_valid[j] && !held[j] && !entry_i[j].hit
+        && reserve_owner_i[j] && bank_reserved_act_ok_i[bank];
+    assign act_cand[j] = act_reserved[j] || (act_plain[j] && !reserved_act_ready_i);
 
     assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
     assign miss_live[j] = entry_valid[j] && !entry_i[j].hit && direction_ok[j] && !capped[j];
+
+    assign work_free[j] = entry_valid[j] && direction_ok[j] && !capped[j]
+        && (entry_i[j].hit || (!held[j] && !bank_protected_i[bank]));
+    assign work_protected[j] = entry_valid[j] && direction_ok[j] && !held[j] && !entry_i[j].hit
+        && bank_protected_i[bank];
   end
 
   // OLDEST PER PARTITION
@@ -324,6 +344,8 @@ module qdc_sched_select
       bank_hit_any_s1a_o <= '0;
       bank_hit_multi_s1a_o <= '0;
       row_has_s1a_o <= 1'b0;
+      free_work_s1a_o <= 1'b0;
+      protected_work_s1a_o <= 1'b0;
       host_pending_s1a_o <= 1'b0;
       fill_pending_s1a_o <= 1'b0;
       urgent_pending_s1a_o <= 1'b0;
@@ -340,6 +362,8 @@ module qdc_sched_select
       bank_hit_any_s1a_o <= bank_hit_any;
       bank_hit_multi_s1a_o <= bank_hit_multi;
       row_has_s1a_o <= row_has;
+      free_work_s1a_o <= |work_free;
+      protected_work_s1a_o <= |work_protected;
       host_pending_s1a_o <= host_pending;
       fill_pending_s1a_o <= fill_pending;
       urgent_pending_s1a_o <= urgent_pending;

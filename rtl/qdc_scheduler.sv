@@ -121,6 +121,33 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] bank_pre_ok_urgent;
   logic                sched_col_ap;
   logic [NUM_BANK-1:0] bank_idle_s1a;
+  logic [NUM_BANK-1:0] rq_bank_reserved_act_ok;
+  logic [NUM_BANK-1:0] wq_bank_reserved_act_ok;
+  logic                reserved_act_ready;
+  logic [RQ_DEPTH-1:0] rq_reserve_owner;
+  logic [WQ_DEPTH-1:0] wq_reserve_owner;
+  logic [NUM_BANK-1:0] bank_protected;
+  logic [RQ_DEPTH-1:0] rq_entry_valid;
+  logic [WQ_DEPTH-1:0] wq_entry_valid;
+  logic                rq_free_work_s1a;
+  logic                rq_protected_work_s1a;
+  logic                wq_free_work_s1a;
+  logic                wq_protected_work_s1a;
+  logic                protect_yield;
+
+  always_comb begin
+    for (int j = 0; j < RQ_DEPTH; j++) begin
+      rq_entry_valid[j] = rq_sched_entry_i[j].valid;
+    end
+    for (int j = 0; j < WQ_DEPTH; j++) begin
+      wq_entry_valid[j] = wq_sched_entry_i[j].valid;
+    end
+  end
+
+  // Protected rows yield in forced write mode, where the read that forced it cannot issue, and
+  // when every request of the current direction waits on one.
+  assign protect_yield = wq_sched_force_write_i || ((rq_protected_work_s1a || wq_protected_work_s1a)
+      && !rq_free_work_s1a && !wq_free_work_s1a);
   logic [NUM_BANK-1:0] rq_bank_hit_live_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_urgent_s1a;
   logic [NUM_BANK-1:0] rq_bank_miss_s1a;
@@ -133,30 +160,42 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] wq_bank_hit_multi_s1a;
 
   qdc_sched_bank u_bank (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .hit_cap_i              (cfg_i.sched.hit_cap),
-      .idle_timeout_i         (cfg_i.sched.idle_timeout),
-      .auto_precharge_i       (cfg_i.sched.auto_precharge),
-      .tc_bank_state_i        (tc_bank_state_i),
-      .tc_issue_i             (tc_issue_i),
-      .ref_sched_block_i      (ref_sched_block_i),
-      .sched_col_pick_i       (sched_col_pick_q),
-      .sched_row_pick_i       (sched_row_pick_q),
-      .bank_hit_live_s1a_i    (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
-      .bank_hit_urgent_s1a_i  (rq_bank_hit_urgent_s1a | wq_bank_hit_urgent_s1a),
-      .bank_miss_s1a_i        (rq_bank_miss_s1a | wq_bank_miss_s1a),
-      .rq_bank_hit_any_s1a_i  (rq_bank_hit_any_s1a),
-      .rq_bank_hit_multi_s1a_i(rq_bank_hit_multi_s1a),
-      .wq_bank_hit_any_s1a_i  (wq_bank_hit_any_s1a),
-      .wq_bank_hit_multi_s1a_i(wq_bank_hit_multi_s1a),
-      .bank_rd_ok_o           (bank_rd_ok),
-      .bank_wr_ok_o           (bank_wr_ok),
-      .bank_act_ok_o          (bank_act_ok),
-      .bank_pre_ok_o          (bank_pre_ok),
-      .bank_pre_ok_urgent_o   (bank_pre_ok_urgent),
-      .sched_col_ap_o         (sched_col_ap),
-      .bank_idle_s1a_o        (bank_idle_s1a)
+      .clk_i                    (clk_i),
+      .rst_ni                   (rst_ni),
+      .write_mode_i             (write_mode),
+      .part_capped_i            (part_order_i.capped),
+      .part_act_limited_i       (part_order_i.act_limited),
+      .rq_entry_valid_i         (rq_entry_valid),
+      .wq_entry_valid_i         (wq_entry_valid),
+      .protect_yield_i          (protect_yield),
+      .hit_cap_i                (cfg_i.sched.hit_cap),
+      .idle_timeout_i           (cfg_i.sched.idle_timeout),
+      .auto_precharge_i         (cfg_i.sched.auto_precharge),
+      .tc_bank_state_i          (tc_bank_state_i),
+      .tc_issue_i               (tc_issue_i),
+      .ref_sched_block_i        (ref_sched_block_i),
+      .sched_col_pick_i         (sched_col_pick_q),
+      .sched_row_pick_i         (sched_row_pick_q),
+      .bank_hit_live_s1a_i      (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
+      .bank_hit_urgent_s1a_i    (rq_bank_hit_urgent_s1a | wq_bank_hit_urgent_s1a),
+      .bank_miss_s1a_i          (rq_bank_miss_s1a | wq_bank_miss_s1a),
+      .rq_bank_hit_any_s1a_i    (rq_bank_hit_any_s1a),
+      .rq_bank_hit_multi_s1a_i  (rq_bank_hit_multi_s1a),
+      .wq_bank_hit_any_s1a_i    (wq_bank_hit_any_s1a),
+      .wq_bank_hit_multi_s1a_i  (wq_bank_hit_multi_s1a),
+      .bank_rd_ok_o             (bank_rd_ok),
+      .bank_wr_ok_o             (bank_wr_ok),
+      .bank_act_ok_o            (bank_act_ok),
+      .bank_pre_ok_o            (bank_pre_ok),
+      .bank_pre_ok_urgent_o     (bank_pre_ok_urgent),
+      .rq_bank_reserved_act_ok_o(rq_bank_reserved_act_ok),
+      .wq_bank_reserved_act_ok_o(wq_bank_reserved_act_ok),
+      .reserved_act_ready_o     (reserved_act_ready),
+      .rq_reserve_owner_o       (rq_reserve_owner),
+      .wq_reserve_owner_o       (wq_reserve_owner),
+      .bank_protected_o         (bank_protected),
+      .sched_col_ap_o           (sched_col_ap),
+      .bank_idle_s1a_o          (bank_idle_s1a)
   );
 
   // LOCKED WRITE ENTRIES
@@ -194,78 +233,90 @@ module qdc_scheduler
       .DEPTH      (RQ_DEPTH),
       .WRITE_QUEUE(1'b0)
   ) u_rq_select (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .pick_enable_i       (pick_enable),
-      .write_mode_i        (write_mode),
-      .entry_i             (rq_sched_entry_i),
-      .older_same_part_i   (rq_sched_older_same_part_i),
-      .locked_i            ('0),
-      .part_capped_i       (part_order_i.capped),
-      .part_act_limited_i  (part_order_i.act_limited),
-      .part_urgent_i       (part_order_i.urgent),
-      .part_lag_held_i     (part_order_i.lag_held),
-      .bank_col_ok_i       (bank_rd_ok),
-      .bank_act_ok_i       (bank_act_ok),
-      .bank_pre_ok_i       (bank_pre_ok),
-      .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
-      .bank_hit_live_i     (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
-      .sched_col_pick_i    (sched_col_pick_q),
-      .tc_issue_col_i      (tc_issue_i[LANE_COL]),
-      .col_oldest_s1a_o    (rq_col_oldest_s1a),
-      .col_second_s1a_o    (rq_col_second_s1a),
-      .col_has_s1a_o       (rq_col_has_s1a),
-      .col_has_two_s1a_o   (rq_col_has_two_s1a),
-      .act_oldest_s1a_o    (rq_act_oldest_s1a),
-      .pre_oldest_s1a_o    (rq_pre_oldest_s1a),
-      .bank_hit_live_s1a_o (rq_bank_hit_live_s1a),
-      .bank_urgent_s1a_o   (rq_bank_hit_urgent_s1a),
-      .bank_miss_s1a_o     (rq_bank_miss_s1a),
-      .bank_hit_any_s1a_o  (rq_bank_hit_any_s1a),
-      .bank_hit_multi_s1a_o(rq_bank_hit_multi_s1a),
-      .row_has_s1a_o       (rq_row_has_s1a),
-      .host_pending_s1a_o  (rq_host_pending_s1a),
-      .fill_pending_s1a_o  (rq_fill_pending_s1a),
-      .urgent_pending_s1a_o(rq_urgent_pending_s1a)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .pick_enable_i         (pick_enable),
+      .write_mode_i          (write_mode),
+      .entry_i               (rq_sched_entry_i),
+      .older_same_part_i     (rq_sched_older_same_part_i),
+      .locked_i              ('0),
+      .part_capped_i         (part_order_i.capped),
+      .part_act_limited_i    (part_order_i.act_limited),
+      .part_urgent_i         (part_order_i.urgent),
+      .part_lag_held_i       (part_order_i.lag_held),
+      .bank_col_ok_i         (bank_rd_ok),
+      .bank_act_ok_i         (bank_act_ok),
+      .bank_reserved_act_ok_i(rq_bank_reserved_act_ok),
+      .reserved_act_ready_i  (reserved_act_ready),
+      .reserve_owner_i       (rq_reserve_owner),
+      .bank_protected_i      (bank_protected),
+      .bank_pre_ok_i         (bank_pre_ok),
+      .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
+      .sched_col_pick_i      (sched_col_pick_q),
+      .tc_issue_col_i        (tc_issue_i[LANE_COL]),
+      .col_oldest_s1a_o      (rq_col_oldest_s1a),
+      .col_second_s1a_o      (rq_col_second_s1a),
+      .col_has_s1a_o         (rq_col_has_s1a),
+      .col_has_two_s1a_o     (rq_col_has_two_s1a),
+      .act_oldest_s1a_o      (rq_act_oldest_s1a),
+      .pre_oldest_s1a_o      (rq_pre_oldest_s1a),
+      .bank_hit_live_s1a_o   (rq_bank_hit_live_s1a),
+      .bank_urgent_s1a_o     (rq_bank_hit_urgent_s1a),
+      .bank_miss_s1a_o       (rq_bank_miss_s1a),
+      .bank_hit_any_s1a_o    (rq_bank_hit_any_s1a),
+      .bank_hit_multi_s1a_o  (rq_bank_hit_multi_s1a),
+      .row_has_s1a_o         (rq_row_has_s1a),
+      .free_work_s1a_o       (rq_free_work_s1a),
+      .protected_work_s1a_o  (rq_protected_work_s1a),
+      .host_pending_s1a_o    (rq_host_pending_s1a),
+      .fill_pending_s1a_o    (rq_fill_pending_s1a),
+      .urgent_pending_s1a_o  (rq_urgent_pending_s1a)
   );
 
   qdc_sched_select #(
       .DEPTH      (WQ_DEPTH),
       .WRITE_QUEUE(1'b1)
   ) u_wq_select (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .pick_enable_i       (pick_enable),
-      .write_mode_i        (write_mode),
-      .entry_i             (wq_sched_entry_i),
-      .older_same_part_i   (wq_sched_older_same_part_i),
-      .locked_i            (wq_locked_q),
-      .part_capped_i       (part_order_i.capped),
-      .part_act_limited_i  (part_order_i.act_limited),
-      .part_urgent_i       (part_order_i.urgent),
-      .part_lag_held_i     (wq_sched_force_write_i ? '0 : part_order_i.lag_held),
-      .bank_col_ok_i       (bank_wr_ok & ~{NUM_BANK{write_hold}}),
-      .bank_act_ok_i       (bank_act_ok),
-      .bank_pre_ok_i       (bank_pre_ok),
-      .bank_pre_ok_urgent_i(bank_pre_ok_urgent),
-      .bank_hit_live_i     (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
-      .sched_col_pick_i    (sched_col_pick_q),
-      .tc_issue_col_i      (tc_issue_i[LANE_COL]),
-      .col_oldest_s1a_o    (wq_col_oldest_s1a),
-      .col_second_s1a_o    (wq_col_second_s1a),
-      .col_has_s1a_o       (wq_col_has_s1a),
-      .col_has_two_s1a_o   (wq_col_has_two_s1a),
-      .act_oldest_s1a_o    (wq_act_oldest_s1a),
-      .pre_oldest_s1a_o    (wq_pre_oldest_s1a),
-      .bank_hit_live_s1a_o (wq_bank_hit_live_s1a),
-      .bank_urgent_s1a_o   (wq_bank_hit_urgent_s1a),
-      .bank_miss_s1a_o     (wq_bank_miss_s1a),
-      .bank_hit_any_s1a_o  (wq_bank_hit_any_s1a),
-      .bank_hit_multi_s1a_o(wq_bank_hit_multi_s1a),
-      .row_has_s1a_o       (wq_row_has_s1a),
-      .host_pending_s1a_o  (wq_host_pending_s1a),
-      .fill_pending_s1a_o  (wq_fill_pending_s1a),
-      .urgent_pending_s1a_o(wq_urgent_pending_s1a)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .pick_enable_i         (pick_enable),
+      .write_mode_i          (write_mode),
+      .entry_i               (wq_sched_entry_i),
+      .older_same_part_i     (wq_sched_older_same_part_i),
+      .locked_i              (wq_locked_q),
+      .part_capped_i         (part_order_i.capped),
+      .part_act_limited_i    (part_order_i.act_limited),
+      .part_urgent_i         (part_order_i.urgent),
+      .part_lag_held_i       (wq_sched_force_write_i ? '0 : part_order_i.lag_held),
+      .bank_col_ok_i         (bank_wr_ok & ~{NUM_BANK{write_hold}}),
+      .bank_act_ok_i         (bank_act_ok),
+      .bank_reserved_act_ok_i(wq_bank_reserved_act_ok),
+      .reserved_act_ready_i  (reserved_act_ready),
+      .reserve_owner_i       (wq_reserve_owner),
+      .bank_protected_i      (bank_protected),
+      .bank_pre_ok_i         (bank_pre_ok),
+      .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
+      .sched_col_pick_i      (sched_col_pick_q),
+      .tc_issue_col_i        (tc_issue_i[LANE_COL]),
+      .col_oldest_s1a_o      (wq_col_oldest_s1a),
+      .col_second_s1a_o      (wq_col_second_s1a),
+      .col_has_s1a_o         (wq_col_has_s1a),
+      .col_has_two_s1a_o     (wq_col_has_two_s1a),
+      .act_oldest_s1a_o      (wq_act_oldest_s1a),
+      .pre_oldest_s1a_o      (wq_pre_oldest_s1a),
+      .bank_hit_live_s1a_o   (wq_bank_hit_live_s1a),
+      .bank_urgent_s1a_o     (wq_bank_hit_urgent_s1a),
+      .bank_miss_s1a_o       (wq_bank_miss_s1a),
+      .bank_hit_any_s1a_o    (wq_bank_hit_any_s1a),
+      .bank_hit_multi_s1a_o  (wq_bank_hit_multi_s1a),
+      .row_has_s1a_o         (wq_row_has_s1a),
+      .free_work_s1a_o       (wq_free_work_s1a),
+      .protected_work_s1a_o  (wq_protected_work_s1a),
+      .host_pending_s1a_o    (wq_host_pending_s1a),
+      .fill_pending_s1a_o    (wq_fill_pending_s1a),
+      .urgent_pending_s1a_o  (wq_urgent_pending_s1a)
   );
 
   // S1A SCRUB CANDIDATES

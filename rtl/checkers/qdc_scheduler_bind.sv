@@ -19,5 +19,9 @@ bind qdc_scheduler qdc_scheduler_checker u_scheduler_checker (
     .scrub_row_go_i   (scrub_row_go),
     .act_best_valid_i (act_best.valid),
     .rq_pre_valid_i   (rq_pre_pick.valid),
-    .wq_pre_valid_i   (wq_pre_pick.valid)
+    .wq_pre_valid_i   (wq_pre_pick.valid),
+    .reserve_i        (u_bank.reserve_q),
+    .protect_i        (u_bank.protect_q),
+    .protect_yield_i  (protect_yield),
+    .cap_reached_i    (u_bank.cap_reached)
 );

@@ -1,7 +1,9 @@
 // Assertions on the scheduler picks.
 module qdc_scheduler_checker
   import qdc_pkg::*;
-(
+#(
+    localparam int unsigned OWNER_W = 2 + RQ_IDX_W + PART_W
+) (
     input logic                            clk_i,
     input logic                            rst_ni,
     input logic                            pick_enable_i,
@@ -24,7 +26,11 @@ module qdc_scheduler_checker
     input logic                            scrub_row_go_i,
     input logic                            act_best_valid_i,
     input logic                            rq_pre_valid_i,
-    input logic                            wq_pre_valid_i
+    input logic                            wq_pre_valid_i,
+    input logic             [ OWNER_W-1:0] reserve_i        [NUM_BANK],
+    input logic             [ OWNER_W-1:0] protect_i        [NUM_BANK],
+    input logic                            protect_yield_i,
+    input logic             [NUM_BANK-1:0] cap_reached_i
 );
 
   // START OF CHECKS
@@ -313,6 +319,170 @@ module qdc_scheduler_checker
 
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && col_hist[2].valid |-> row[lane].bank != col_hist[2].bank);
+  end
+
+  // ROW-MISS GRANTS
+  // The reservation and protection registers of the bank unit, checked against the issue lanes.
+  // A grant ends within GRANT_BOUND cycles, and only for one of the causes of the specification.
+  localparam int unsigned GRANT_BOUND = 64;
+  localparam int unsigned GRANT_LAPSE = 48;  // earliest end by age
+  localparam int unsigned AGE_W = 7;
+
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [RQ_IDX_W-1:0] idx;
+    logic [PART_W-1:0]   part;
+  } qdc_bank_owner_t;
+
+  qdc_bank_owner_t   reserve   [NUM_BANK];
+  qdc_bank_owner_t   protect   [NUM_BANK];
+  logic [BANK_W-1:0] issue_bank[NUM_LANE];
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK; b++) begin
+      reserve[b] = qdc_bank_owner_t'(reserve_i[b]);
+      protect[b] = qdc_bank_owner_t'(protect_i[b]);
+    end
+    for (int lane = 0; lane < NUM_LANE; lane++) begin
+      issue_bank[lane] = {tc_issue_i[lane].rank, tc_issue_i[lane].bg, tc_issue_i[lane].ba};
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANK; b++) begin : gen_grant
+    logic                act_here;
+    logic                act_owner;
+    logic                pre_here;
+    logic                charged_pre_here;
+    logic [RQ_IDX_W-1:0] pre_idx;
+    logic                pre_write;
+    logic                col_here;
+    logic                maint_close;
+    logic                reserve_valid;
+    logic                reserve_ends;
+    logic                protect_valid;
+    logic                protect_ends;
+    logic [   AGE_W-1:0] reserve_age_q;
+    logic [   AGE_W-1:0] protect_age_q;
+
+    always_comb begin
+      act_here = 1'b0;
+      act_owner = 1'b0;
+      pre_here = 1'b0;
+      charged_pre_here = 1'b0;
+      pre_idx = '0;
+      pre_write = 1'b0;
+      for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
+        if (tc_issue_i[lane].valid && issue_bank[lane] == BANK_W'(b)) begin
+          if (tc_issue_i[lane].cmd == CMD_ACT) begin
+            act_here = 1'b1;
+            act_owner = tc_issue_i[lane].charged && (tc_issue_i[lane].write == reserve[b].write)
+                && (tc_issue_i[lane].idx == reserve[b].idx);
+          end
+          if (tc_issue_i[lane].cmd == CMD_PRE) begin
+            pre_here = 1'b1;
+            charged_pre_here = tc_issue_i[lane].charged;
+            pre_idx = tc_issue_i[lane].idx;
+            pre_write = tc_issue_i[lane].write;
+          end
+        end
+      end
+      col_here = tc_issue_i[LANE_COL].valid && issue_bank[LANE_COL] == BANK_W'(b)
+          && (tc_issue_i[LANE_COL].cmd == CMD_RD || tc_issue_i[LANE_COL].cmd == CMD_WR);
+      maint_close = tc_issue_i[LANE_MAINT].valid
+          && (tc_issue_i[LANE_MAINT].rank == RANK_W'(b >> (BG_W + BA_W)))
+          && ((tc_issue_i[LANE_MAINT].cmd == CMD_PREAB)
+              || ((tc_issue_i[LANE_MAINT].cmd == CMD_PRESB)
+                  && (tc_issue_i[LANE_MAINT].ba == BA_W'(b))));
+
+      reserve_valid = reserve[b].valid;
+      reserve_ends = act_here
+          || !(reserve[b].write ? wq_sched_entry_i[reserve[b].idx[WQ_IDX_W-1:0]].valid
+                                : rq_sched_entry_i[reserve[b].idx].valid)
+          || part_order_i.capped[reserve[b].part] || part_order_i.act_limited[reserve[b].part]
+          || ref_sched_block_i[b] || (reserve[b].write && !write_mode_i)
+          || (reserve_age_q >= AGE_W'(GRANT_LAPSE - 1));
+      protect_valid = protect[b].valid;
+      protect_ends = col_here || pre_here || maint_close
+          || !(protect[b].write ? wq_sched_entry_i[protect[b].idx[WQ_IDX_W-1:0]].valid
+                                : rq_sched_entry_i[protect[b].idx].valid)
+          || part_order_i.capped[protect[b].part] || ref_sched_block_i[b]
+          || (protect[b].write && !write_mode_i)
+          || (protect_age_q >= AGE_W'(GRANT_LAPSE - 1));
+    end
+
+    // A bank is closed while it is reserved and open while it is protected, so a grant that stays
+    // valid is one grant. The history is kept in flops of its own.
+    logic                reserve_valid_q;
+    logic                reserve_ends_q;
+    logic                protect_valid_q;
+    logic                protect_ends_q;
+    logic                charged_pre_q;
+    logic [RQ_IDX_W-1:0] pre_idx_q;
+    logic                pre_write_q;
+    logic [         2:0] protect_valid_history_q;
+    logic [         2:0] protect_may_close_history_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        reserve_age_q <= '0;
+        protect_age_q <= '0;
+        reserve_valid_q <= 1'b0;
+        reserve_ends_q <= 1'b0;
+        protect_valid_q <= 1'b0;
+        protect_ends_q <= 1'b0;
+        charged_pre_q <= 1'b0;
+        pre_idx_q <= '0;
+        pre_write_q <= 1'b0;
+        protect_valid_history_q <= '0;
+        protect_may_close_history_q <= '0;
+      end else begin
+        reserve_age_q <= reserve_valid ? reserve_age_q + AGE_W'(reserve_age_q != '1) : '0;
+        protect_age_q <= protect_valid ? protect_age_q + AGE_W'(protect_age_q != '1) : '0;
+        reserve_valid_q <= reserve_valid;
+        reserve_ends_q <= reserve_ends;
+        protect_valid_q <= protect_valid;
+        protect_ends_q <= protect_ends;
+        charged_pre_q <= charged_pre_here;
+        pre_idx_q <= pre_idx;
+        pre_write_q <= pre_write;
+        protect_valid_history_q <= {protect_valid_history_q[1:0], protect_valid};
+        protect_may_close_history_q <= {
+          protect_may_close_history_q[1:0], protect_yield_i || cap_reached_i[b]
+        };
+      end
+    end
+
+    a_grant_reserve_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        reserve_valid |-> reserve_age_q < AGE_W'(GRANT_BOUND));
+
+    a_grant_protect_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        protect_valid |-> protect_age_q < AGE_W'(GRANT_BOUND));
+
+    a_grant_reserve_taken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        charged_pre_q |-> reserve_valid && (reserve[b].write == pre_write_q)
+            && (reserve[b].idx == pre_idx_q));
+
+    a_grant_act_owner :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        act_here && reserve_valid |-> act_owner);
+
+    a_grant_reserve_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        reserve_valid_q && !reserve_valid |-> reserve_ends_q);
+
+    a_grant_protect_release :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        protect_valid_q && !protect_valid |-> protect_ends_q);
+
+    // The PRE was chosen in S1a three cycles before it issued.
+    a_grant_protect_pre :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        pre_here && protect_valid && protect_valid_history_q[2]
+        |-> protect_may_close_history_q[2]);
   end
 
   // COVERAGE
