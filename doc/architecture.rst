@@ -162,6 +162,30 @@ The scheduler keeps its own copy of the write queue's lock bits, set by a WR pic
 the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
 before its partition reached the ceiling is picked again in the same window (TR-2).
 
+Row-miss grants live in the bank unit as two registers per bank, a reservation and a protection, each holding the
+owner's queue, entry index and partition with a 2-bit age. Both are set from the issue lanes: a charged PRE sets the
+reservation and a charged ACT the protection, so a pick that S2 dropped sets nothing. The releases are per-bank
+terms of registered inputs. A request that left is seen through its entry's valid bit, read by a 64-to-1
+multiplexer per bank and queue, and the ages step on a shared 16-cycle tick, so a grant lapses 48 to 64 cycles
+after it was set.
+
+S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues
+from the next state of the reservations and registers them, and passes three bank vectors: ACT-ready and not
+reserved, ACT-ready and reserved for a read, and ACT-ready and reserved for a write. An entry is a reserved ACT
+candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. A bank whose reserved ACT
+is ready takes priority in every other cycle: in that cycle S1a drops every plain ACT candidate, so the reserved
+ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and alternating keeps the cycle
+after a reserved pick for the other ACTs instead of offering the picked bank twice. This costs S1a one gate level
+and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold, because its PRE was already
+granted, but not the cap or the ACT limit.
+
+The protection masks the bank's PRE flags and the idle timer's precharge flag. It yields in forced write mode,
+once the hit streak reaches HIT_CAP, and when S1a found in the cycle before that every request of the current
+direction that is not capped is a row miss on a protected bank. That last test keeps a write batch whose writes all
+wait on rows opened for reads from waiting for the grants to lapse. A write's grants end when read mode starts,
+so a read never waits through a read phase for a write's row. A read's grants survive a write batch, which is the
+case the protection was built for.
+
 The timing checker holds 64 bank machines, two rank timers and the data-bus state. Each resource keeps a registered
 4-bit earliest-slot code per command type for the next cycle. S2 takes each pick's slot as the largest code of its
 resources, resolves the lanes in the order maintenance, column, row 1, row 2 over an 8-bit command-bus mask, applies

@@ -437,12 +437,56 @@ are visible at the slot interface, and tests may rely on them.
 - A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
   once. A read that waits on the write's line therefore never waits for the end of the window.
 
+Row misses
+~~~~~~~~~~
+
+A row miss is granted to one request as a whole, so that its PRE, ACT and column command serve that request. We
+call the request the owner of the grant.
+
+- When the PRE of a request's row miss issues, the bank's next ACT is reserved for that request. No other request's
+  ACT and no scrub ACT goes to a reserved bank. The reserved ACT may go in either direction, and the lag hold of
+  Partition accounting does not hold it. While it waits it goes ahead of every unreserved ACT in at least every
+  second cycle.
+- When a request's ACT issues, its row is protected. No other request's PRE and no idle-timeout precharge closes a
+  protected row before a column command goes to the bank.
+
+A reservation ends when the first of these occurs:
+
+- its ACT issues,
+- the request stops waiting for a DRAM command (a withdrawn fill, or an entry completed without commands after a
+  fatal PHY error),
+- the request's partition is capped or ACT-limited,
+- a refresh or RFM stops ACTs to the bank,
+- the scheduler is in read mode, for a write's reservation,
+- 48 to 64 cycles have passed since the PRE issued.
+
+A protection ends when the first of these occurs:
+
+- a column command issues to the bank,
+- the bank is precharged, by a PRE, PREab or PREsb,
+- the request stops waiting for a DRAM command, or its partition is capped,
+- a refresh or RFM stops column commands to the bank,
+- the scheduler is in read mode, for a write's row,
+- 48 to 64 cycles have passed since the ACT issued.
+
+A request's PRE may close a protected row in three cases, because nothing else could then drain the queues or
+serve the bank: while write mode is forced, while every request of the current direction that is not capped is a
+row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. The PREab, PREsb, REFab, REFsb,
+RFMab and RFMsb of the maintenance lane never wait on a grant.
+
+Every grant therefore ends within 64 cycles of the command that started it, and a request waits on grants of other
+requests to its bank for at most 64 cycles at a time. Clearing CTRL.ENABLE ends no grant, because accepted
+requests are still scheduled until they complete. Scrub requests and idle-timeout precharges take no grants.
+
 
 Partition accounting
 --------------------
 
 Every command on the column and row lanes is charged to the partition of the request behind it. A RD or WR costs
 8 DRAM clocks, an ACT costs ACCT_COST.ACT_COST and a PRE that a request's row miss forces costs ACCT_COST.PRE_COST.
+The PRE is charged when it issues, to the request whose row it closes the bank for. That request owns the bank's
+next ACT under Row misses of Scheduling, so the PRE, the ACT and the first column command of the new row go to one
+partition unless the reservation ends first.
 A fill read is charged to the partition of the write it fills. Idle-timeout precharges, the commands of scrub reads
 and of the scrub write-back, and every command on the maintenance lane are charged to no partition. A partition's
 DRAM time over a stretch of cycles is the sum of its charges.
@@ -482,6 +526,7 @@ column commands, including those to a row that another partition opened, and the
 issue. These never wait on the hold:
 
 - fill reads,
+- the ACT of a request whose PRE has issued, while the bank is reserved for it (see Row misses),
 - every write while write mode is forced because a read waits on a write entry whose older entry of the same line
   has not yet sent its WR,
 - the scrub read and the scrub write-back,
