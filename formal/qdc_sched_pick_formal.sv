@@ -15,6 +15,10 @@ module qdc_sched_pick_formal
     input logic             [NUM_PART-1:0]     part_lag_held_i,
     input logic             [NUM_BANK-1:0]     bank_col_ok_i,
     input logic             [NUM_BANK-1:0]     bank_act_ok_i,
+    input logic             [NUM_BANK-1:0]     bank_reserved_act_ok_i,
+    input logic                                reserved_act_ready_i,
+    input logic             [   DEPTH-1:0]     reserve_owner_i,
+    input logic             [NUM_BANK-1:0]     bank_protected_i,
     input logic             [NUM_BANK-1:0]     bank_pre_ok_i,
     input logic             [NUM_BANK-1:0]     bank_pre_ok_urgent_i,
     input logic             [NUM_BANK-1:0]     bank_hit_live_i,
@@ -68,6 +72,8 @@ module qdc_sched_pick_formal
   logic [NUM_BANK-1:0] bank_hit_multi_s1a;
   logic                row_has_s1a;
   logic                host_pending_s1a;
+  logic                free_work_s1a;
+  logic                protected_work_s1a;
   logic                fill_pending_s1a;
   logic                urgent_pending_s1a;
 
@@ -88,6 +94,10 @@ module qdc_sched_pick_formal
       .part_lag_held_i     (part_lag_held_i),
       .bank_col_ok_i       (bank_col_ok_i),
       .bank_act_ok_i       (bank_act_ok_i),
+      .bank_reserved_act_ok_i(bank_reserved_act_ok_i),
+      .reserved_act_ready_i(reserved_act_ready_i),
+      .reserve_owner_i     (reserve_owner_i),
+      .bank_protected_i    (bank_protected_i),
       .bank_pre_ok_i       (bank_pre_ok_i),
       .bank_pre_ok_urgent_i(bank_pre_ok_urgent_i),
       .bank_hit_live_i     (bank_hit_live_i),
@@ -105,6 +115,8 @@ module qdc_sched_pick_formal
       .bank_hit_any_s1a_o  (bank_hit_any_s1a),
       .bank_hit_multi_s1a_o(bank_hit_multi_s1a),
       .row_has_s1a_o       (row_has_s1a),
+      .free_work_s1a_o     (free_work_s1a),
+      .protected_work_s1a_o(protected_work_s1a),
       .host_pending_s1a_o  (host_pending_s1a),
       .fill_pending_s1a_o  (fill_pending_s1a),
       .urgent_pending_s1a_o(urgent_pending_s1a)
