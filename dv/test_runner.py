@@ -164,24 +164,8 @@ TESTS = {
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_fairness_conflict_on_weight_4":
-        "weights 4:3:2:1 with row conflicts on the weight-4 partition give the weight-1 partition 0.090 and 0.094 of 0.10",
-    "test_fairness_conflict_on_weight_1":
-        "weights 4:3:2:1 with row conflicts on the weight-1 partition give that partition 0.094 and 0.093 of 0.10",
     "test_isolation_same_bank_refresh":
-        "in same-bank refresh mode the 10% reader's p99 read latency under load is 84 cycles against a bound of 83.5",
-    "test_rowmiss_stolen_pre":
-        "another partition's ACT reopens the row that a PRE closed for a row miss, 236 times in 2,500 cycles",
-    "test_rowmiss_write_batch_keeps_read_row":
-        "a write batch's row misses close rows opened for reads before their RD, 30 times in 3,000 cycles",
-    "test_rowmiss_refresh_on_reserved_bank":
-        "another partition's ACT reopens the row that a PRE closed for a row miss, twice in 3,000 cycles",
-    "test_rowmiss_rfm_on_reserved_bank":
-        "another partition's ACT reopens the row that a PRE closed for a row miss, once in 2,500 cycles",
-    "test_rowmiss_urgent_wants_reserved_bank":
-        "the urgent partition's ACT reopens the row that a PRE closed for another partition's row miss, 236 times",
-    "test_rowmiss_hit_cap_meets_kept_row":
-        "with HIT_CAP 1 and dropped picks, another partition's ACT reopens a row closed for a row miss, 53 times",
+        "in same-bank refresh mode the 10% reader's p99 read latency under load is 113 cycles against a bound of 83.5",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -218,21 +218,31 @@ async def hit_streak_run(dut, hot_floor):
             f"{len(opening)} column commands to the open row for requests younger than the waiting read, from "
             f"{opening[0]}, HIT_CAP {hit_cap}"
         )
-    return latency, bound, sum(len(opening) for opening in openings)
+
+    # Row of the first ACT after the arrival, and hot-row column commands after it
+    commands = commands_to(env, bank, arrived)
+    acts = [index for index, command in enumerate(commands) if command.code == CMD_ACT]
+    first_act_row = commands[acts[0]].row if acts else None
+    hot_after = sum(
+        1 for command in commands[acts[0] :] if is_column(command) and command.row == hot_row
+    ) if acts else 0
+    return latency, bound, sum(len(opening) for opening in openings), first_act_row, hot_after
 
 
 @cocotb.test()
 async def test_hit_streak_cap(dut):
-    latency, bound, _ = await hit_streak_run(dut, hot_floor=0)
+    latency, bound, _, _, _ = await hit_streak_run(dut, hot_floor=0)
     assert latency <= bound, f"waiting read took {latency} cycles, bound {bound}"
 
 
 @cocotb.test()
 async def test_hit_streak_cap_urgent(dut):
-    # An urgent partition may reopen its row ahead of the waiting read, so only the cap per opening is checked.
-    # The waiting read is bounded by the watchdog alone.
-    _, _, younger = await hit_streak_run(dut, hot_floor=100)
-    assert younger > 0, "no younger hit was served before the waiting read, so the cap was never reached"
+    # The cap lets the waiting read's PRE pass the urgent partition's hits, and the row-miss grant keeps the bank's
+    # next ACT for that read, so the urgent partition reopens its row only after the read's own row.
+    latency, bound, _, first_act_row, hot_after = await hit_streak_run(dut, hot_floor=100)
+    assert first_act_row == 0x20, f"first ACT after the waiting read opened row {first_act_row!r}, not its row 0x20"
+    assert hot_after > 0, "no hit of the urgent partition was left after the waiting read's ACT, so the cap was never reached"
+    assert latency <= bound, f"waiting read took {latency} cycles, bound {bound}"
 
 
 # FORCED WRITE MODE
