@@ -50,7 +50,8 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
   work in the current direction gets no ACT or PRE until the others catch up.
 - Scheduler with one column and two row picks per cycle, first-ready oldest-first within the partition order, read
   and write batching with watermarks counted in picked commands, open page with idle timeout or auto-precharge, and
-  a row-hit streak cap counted in picks.
+  a row-hit streak cap counted in picks. A row miss is granted whole: a request's PRE reserves the bank's next ACT
+  for that request, and its ACT keeps the row open until a column command goes to it, each for at most 64 cycles.
 - Timing checker with 64 bank machines enforcing every programmed constraint in DRAM clocks at slot resolution.
 - Refresh per rank (all-bank) or per bank set (same-bank), postponed under load up to POSTPONE_MAX, pulled in when
   idle up to PULLIN_MAX, and urgent at its budget. Sequences of different ranks and bank sets overlap, a closed set
@@ -64,7 +65,7 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
   line of the configured capacity and writes corrected lines back through a zero-mask partial write, so newer host
   bytes always win. No host read waits for the write-back's fill.
 - Five 48-bit counters per partition (reads, writes, charged DRAM time, ACTs, capped cycles) and the maximum read
-  latency, read over APB with a snapshot.
+  latency, read over APB with a snapshot. The five counters can be preset, for example to restore a saved value.
 - CTRL.ENABLE can be cleared under traffic. The ready outputs fall in the cycle the core sees it, every accepted
   request completes, and refresh keeps running until ENABLE is set again.
 - Sticky fatal PHY error handling, under which every request still completes.
@@ -262,8 +263,8 @@ line nor unique in its file.
 The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved equivalent and one is waived:
 
 - M03 makes the address map clamp a row count equal to ROW_BITS_MIN to ROW_BITS_MIN, which it already is. eqy
-  proves the mutated `qdc_addr_map` equivalent to the original (`mutants/eqy/M03.eqy`, result in
-  `mutants/eqy/M03.log`), and `make mutants` runs the proof again.
+  proves the mutated `qdc_addr_map` equivalent to the original (`mutants/eqy/M03.eqy`), and `make mutants` runs
+  the proof every time.
 - M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the order only on an exact tie
   at that value, so no port-level test can see it.
 
