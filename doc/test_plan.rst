@@ -106,6 +106,17 @@ test_progress: ``test_progress_read_waits_on_far_ahead_writer``         reads wa
 test_progress: ``test_progress_weights_15_and_1_mixed``                 weights 15 and 1, mixed reads, full and partial writes on shared lines
 test_progress: ``test_progress_read_waits_on_capped_writer``            reads waiting on writes of a partition held at a 10% ceiling
 test_progress: ``test_progress_dropped_write_pick_then_capped``         TR-2, WR picks dropped by phy_ready low as the writer reaches its ceiling, another partition's reads keep flowing
+test_rowmiss: ``test_rowmiss_stolen_pre``                               a PRE for one partition's row miss is never followed by another's ACT on the bank
+test_rowmiss: ``test_rowmiss_write_batch_keeps_read_row``               a write batch's misses do not close a row opened for a read before its RD
+test_rowmiss: ``test_rowmiss_fill_withdrawn``                           a reserving fill withdrawn between its PRE and ACT, every request completes
+test_rowmiss: ``test_rowmiss_enable_cleared``                           CTRL.ENABLE cleared under row conflicts, every accepted request completes
+test_rowmiss: ``test_rowmiss_capped_reserver``                          RM-1, RM-2, the reserving partition capped, others' reads bounded
+test_rowmiss: ``test_rowmiss_act_limited_reserver``                     RM-1, the reserving partition ACT-limited, others' reads bounded
+test_rowmiss: ``test_rowmiss_forced_write_*``                           RM-3, RM-4, forced write mode beside read rows and a write stream
+test_rowmiss: ``test_rowmiss_refresh_on_reserved_bank``                 RM-6, same-bank refresh due on reserved banks
+test_rowmiss: ``test_rowmiss_rfm_on_reserved_bank``                     RM-6, RFMs due on reserved banks
+test_rowmiss: ``test_rowmiss_urgent_wants_reserved_bank``               RM-9, an urgent partition beside another's reservation
+test_rowmiss: ``test_rowmiss_hit_cap_meets_kept_row``                   RM-8, HIT_CAP 1 with dropped picks beside kept rows
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches
