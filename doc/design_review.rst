@@ -314,60 +314,61 @@ against the requirements and the specification only. The rule has three parts. A
 miss reserves the bank's next ACT for that request (the reservation). A row opened by an ACT is not closed by
 another request's PRE or by the idle timeout before a column command of that row issues, except for a refresh or
 RFM deadline and for forced write mode with no other way to drain (the protection). The PRE is charged to the
-request whose row it opened for. A reservation and a protection together make a grant. The tests named below are
-planned and not yet written.
+request whose row it opened for. A reservation and a protection together make a grant. The fix column says what was
+built.
 
-====== ======================================================= ======== ==================================================== ==========================================
+====== ======================================================= ======== ==================================================== ============================================
 id     failing case                                            severity fix                                                  covered by
-====== ======================================================= ======== ==================================================== ==========================================
-RM-1   The PRE's own charge caps its partition, or the         high     The reservation is released when its partition       top: ``test_rowmiss_capped_after_precharge``
-       partition reaches its ACT limit, before the reserved             becomes capped or ACT-limited. The ACT itself stays  (planned)
-       ACT. No release applies, so the bank stays reserved to           under the cap and the limit, because the row would
-       the end of the window or ACT window, and through the             then wait for a column command that the cap also
-       lag hold other partitions' row misses stop as well.              stops.
-RM-2   The ACT's charge caps its partition before the RD, or   high     The protection ends on the same events as the        top: ``test_rowmiss_capped_after_activate``
-       the scrub fill that opened the row is withdrawn for a            reservation, and while its request cannot be picked. (planned)
-       capped partition's write. The protection keeps the row
+====== ======================================================= ======== ==================================================== ============================================
+RM-1   The PRE's own charge caps its partition, or the         high     Built. The reservation ends when its partition is    top: ``test_rowmiss_capped_reserver``,
+       partition reaches its ACT limit, before the reserved             capped or ACT-limited.                               ``test_rowmiss_act_limited_reserver``
+       ACT. No release applies, so the bank stays reserved to
+       the end of the window or ACT window, and through the
+       lag hold other partitions' row misses stop as well.
+RM-2   The ACT's charge caps its partition before the RD, or   high     Built. The protection ends when its request leaves   top: ``test_rowmiss_capped_reserver``;
+       the scrub fill that opened the row is withdrawn for a            or its partition is capped, and every grant lapses   scheduler checker: release causes and
+       capped partition's write. The protection keeps the row           48 to 64 cycles after it starts.                     64-cycle bound
        open for a column command that never comes, until the
        bank's refresh deadline.
-RM-3   A read holds a reservation when write mode is forced    high     The direction changes only after the reserved ACTs   top: ``test_rowmiss_forced_write_on_reserved_bank``
-       for a write to the same bank. The read's ACT waits for           and protected column commands of the old direction   (planned)
-       read mode and the write's ACT for the reservation.               have issued, which the timing rules bound by tRP +
-       Reads of every partition stall until the bank's                  tRCD. A grant whose request cannot issue in that
-       refresh.                                                         time is released.
-RM-4   The forced-mode exception applies only when no other    high     In forced write mode the older entry that a forcing  top: ``test_rowmiss_forced_write_beside_write_stream``
-       write can drain. A write stream to other banks keeps             read waits on may close a protected row at once,     (planned)
-       the write that the forcing read waits on off the                 whatever other writes can drain.
+RM-3   A read holds a reservation when write mode is forced    high     Built differently. A read's reserved ACT goes in     top:
+       for a write to the same bank. The read's ACT waits for           either direction, so the forced write mode and the   ``test_rowmiss_forced_write_on_read_row``
+       read mode and the write's ACT for the reservation.               reservation no longer wait on each other.
+       Reads of every partition stall until the bank's
+       refresh.
+RM-4   The forced-mode exception applies only when no other    high     Built. While write mode is forced, a request's PRE   top:
+       write can drain. A write stream to other banks keeps             may close a protected row.                           ``test_rowmiss_forced_write_beside_write_stream``
+       the write that the forcing read waits on off the
        protected row, and reads stall until the bank's refresh
        deadline.
-RM-5   A write's grant outlives its batch. The urgent read     medium   As RM-3. A batch ends only once its writes' grants   top: ``test_rowmiss_write_grant_at_batch_end``
-       that ended the batch, and reads of the write's own row,          have issued or been released.                        (planned)
-       wait for the next batch, about 70 to 125 cycles against
+RM-5   A write's grant outlives its batch. The urgent read     medium   Built differently. A write's reservation and         scheduler checker: release causes; no
+       that ended the batch, and reads of the write's own row,          protection end when read mode starts, so the batch   directed test
+       wait for the next batch, about 70 to 125 cycles against          end does not wait for them.
        an idle read of about 25.
-RM-6   The exception names a refresh or RFM deadline, and an   high     The PREab and PREsb of every refresh and RFM are     top: ``test_rowmiss_rfm_on_fresh_row``,
-       RFM has none. The ACT that brings a row to RH_THRESHOLD          never held by the protection, due or not.            ``test_rowmiss_refresh_on_scrub_row``
-       opens it for a RD that the pending bit then masks, and                                                                (planned)
+RM-6   The exception names a refresh or RFM deadline, and an   high     Built. A refresh or RFM that stops commands to the   top:
+       RFM has none. The ACT that brings a row to RH_THRESHOLD          bank ends its grants, due or not, and the            ``test_rowmiss_refresh_on_reserved_bank``,
+       opens it for a RD that the pending bit then masks, and           maintenance lane never waits on a grant.             ``test_rowmiss_rfm_on_reserved_bank``
        the PREsb of the RFM waits for that RD. The bank set
        hangs.
-RM-7   Scrub takes grants it cannot complete at the lowest     high     Scrub requests make no reservation and their rows    top: ``test_rowmiss_scrub_no_grant``
-       priority. Under saturating traffic its ACT or RD never           are not protected. Their commands are charged to no  (planned)
-       goes, and the bank stays closed to every partition               partition, so the grant protects no share.
+RM-7   Scrub takes grants it cannot complete at the lowest     high     Built. Scrub requests and idle-timeout precharges    top: ``test_rowmiss_fill_withdrawn`` (scrub
+       priority. Under saturating traffic its ACT or RD never           take no grant.                                       write-back fills)
+       goes, and the bank stays closed to every partition
        until its refresh.
-RM-8   A dropped pick counts toward HIT_CAP. At HIT_CAP 1 one  high     The column command of the request that the row was   top: ``test_rowmiss_hit_cap_dropped_first_column``
-       dropped RD closes the new row to column commands before          opened for is exempt from the HIT_CAP mask.          (planned)
-       any has issued, and the protection refuses the older
+RM-8   A dropped pick counts toward HIT_CAP. At HIT_CAP 1 one  high     Built differently. Once the bank's hit streak has    top:
+       dropped RD closes the new row to column commands before          reached HIT_CAP a PRE may close the protected row.   ``test_rowmiss_hit_cap_meets_kept_row``,
+       any has issued, and the protection refuses the older                                                                  ``test_hit_streak_cap_urgent``
        request's PRE. The bank freezes until its refresh.
-RM-9   The reserved ACT and the protected column command are   medium   Reserved ACTs go ahead of other ACTs, and protected  top: ``test_rowmiss_urgent_behind_reservation``
-       ordered in their partition's place. An urgent read               column commands ahead of other column commands. The  (planned)
-       behind a non-urgent grant waits on other partitions'             specification states the bound from tRP, tRCD,
-       traffic, at least 256 cycles in the worked case, so no           tRRD_S and tFAW, and the checker asserts it.
-       progress bound can be stated.
-RM-10  The PRE is charged when it issues, but after a release  low      The PRE is charged at issue to the request it was    top: ``test_rowmiss_charge_with_release``
-       its row goes to another request, so the charge rule              issued for. The ENABLE-clear and refresh releases    (planned)
-       cannot hold. The releases at CTRL.ENABLE clear and at a          are dropped.
-       refresh hand a paid PRE to another partition although
-       no request leaves.
-====== ======================================================= ======== ==================================================== ==========================================
+RM-9   The reserved ACT and the protected column command are   medium   Built in part. Reserved ACTs go ahead of other ACTs  top:
+       ordered in their partition's place. An urgent read               in at least every second cycle, and every grant      ``test_rowmiss_urgent_wants_reserved_bank``;
+       behind a non-urgent grant waits on other partitions'             lapses within 64 cycles, which is the stated bound.  scheduler checker: 64-cycle bound
+       traffic, at least 256 cycles in the worked case, so no           Priority for the protected column command was tried
+       progress bound can be stated.                                    and raised the isolation p99 from 113 to 121 cycles,
+                                                                        so it was not kept.
+RM-10  The PRE is charged when it issues, but after a release  low      Built. The PRE is charged at issue to the request it top: ``test_rowmiss_stolen_pre`` (DRAM_TIME
+       its row goes to another request, so the charge rule              closes the bank for. Clearing CTRL.ENABLE ends no    against the charge model),
+       cannot hold. The releases at CTRL.ENABLE clear and at a          grant. A refresh still ends a reservation, because   ``test_rowmiss_enable_cleared``
+       refresh hand a paid PRE to another partition although            the bank set must close, so the PRE's partition can
+       no request leaves.                                               then pay for a row miss that another partition uses.
+====== ======================================================= ======== ==================================================== ============================================
 
 Worked cases for the rows that need more room:
 
