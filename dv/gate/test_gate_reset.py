@@ -13,19 +13,34 @@ INPUTS = (
     "phy_rddata_valid", "phy_rddata",
 )
 CONTROL_OUTPUTS = (
-    "s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid", "s_axi_rlast",
+    "s_axi_awready", "s_axi_wready", "s_axi_bvalid", "s_axi_arready", "s_axi_rvalid",
     "rd_part_ready", "wr_part_ready",
     "phy_cmd_valid", "phy_wrdata_valid",
     "s_apb_pready", "s_apb_pslverr",
     "irq",
 )
+# The response fields are payload, so they must be known only while their channel's valid is high (RLAST comes
+# from an unreset register).
+PAYLOAD_OUTPUTS = {
+    "s_axi_rlast": "s_axi_rvalid",
+    "s_axi_rid": "s_axi_rvalid",
+    "s_axi_rresp": "s_axi_rvalid",
+    "s_axi_bid": "s_axi_bvalid",
+    "s_axi_bresp": "s_axi_bvalid",
+}
 RESET_PCLK_CYCLES = 8
 CHECK_CYCLES = 200
 
 
+def known(dut, name):
+    return not set(str(getattr(dut, name).value)) - set("01")
+
+
 def unknown_outputs(dut):
-    return {name: str(getattr(dut, name).value) for name in CONTROL_OUTPUTS
-            if set(str(getattr(dut, name).value)) - set("01")}
+    names = [name for name in CONTROL_OUTPUTS if not known(dut, name)]
+    names += [name for name, valid in PAYLOAD_OUTPUTS.items()
+              if str(getattr(dut, valid).value) == "1" and not known(dut, name)]
+    return {name: str(getattr(dut, name).value) for name in names}
 
 
 @cocotb.test()
