@@ -28,9 +28,10 @@ export SYNTH_ARGS = -noabc -nofsm -noshare
 # FSM extraction and sharing, one module at a time, and that pass finishes in
 # minutes. OpenSTA times the flattened netlist end to end.
 export SYNTH_HIERARCHICAL ?= 1
-# The bank machines fall below this size and are flattened into the timing
-# checker. Kept as modules, they shortened its run about threefold but left S2
-# failing by 912 ps.
+# Kept as modules, the bank machines shortened the timing checker's run about
+# threefold but left S2 failing by 912 ps. They now estimate above this size,
+# so they keep their hierarchy, and the net that fans out to all 64 of them is
+# not buffered before placement.
 export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
 # The 64-entry age and wait matrices unroll past slang's default limit of 4000.
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
