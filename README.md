@@ -130,9 +130,9 @@ the refreshes owed in it.
 
 | traffic | target | measured |
 |---|---|---|
-| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 80.5% |
+| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 83.5% |
 | sequential reads on one ID | 90% | 92.4% |
-| random 2:1 read-to-write | 60% | 65.6% |
+| random 2:1 read-to-write | 60% | 66.2% |
 
 The fairness tests (`test_fairness_conflict_on_weight_4` and `_on_weight_1`) run four saturating partitions
 weighted 4:3:2:1, one of which issues only row conflicts into one bank group, and compute each partition's DRAM time
@@ -144,14 +144,17 @@ section, and the test logs what each read above the 99th percentile waited for.
 
 | test | target | measured (span 1, span 2) |
 |---|---|---|
-| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.410/0.414, 0.306/0.299, 0.194/0.193, 0.090/0.094 |
-| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.399/0.410, 0.309/0.304, 0.198/0.194, 0.094/0.093 |
-| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 84 cycles |
-| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 132 cycles |
+| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.394/0.394, 0.301/0.300, 0.203/0.203, 0.102/0.103 |
+| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.393/0.391, 0.303/0.304, 0.203/0.203, 0.102/0.102 |
+| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 113 cycles |
+| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 137 cycles |
 
-Of the reads above the 99th percentile, in same-bank mode one waited on a refresh or RFM of its bank, four on
-another partition's row in its bank and six on a write batch (a read can have several causes). In all-bank mode
-seven waited on a refresh or RFM of their bank, two on another partition's row and five on a write batch.
+The row-miss grant brought the weight-1 partition from 0.090/0.094 and 0.094/0.093 into its band, because a PRE
+issued for a partition's row miss is now followed by that partition's own ACT. It raised the same-bank isolation
+figure from 84 to 113 cycles. Each of the seven same-bank reads above the 99th percentile waited 116 to 178 cycles
+through a write batch of 6 to 12 WRs, and six of them also behind another partition's row in their bank.
+`test_floor` now gives its 50% floor partition 10,352 DRAM clocks in each of the two windows it measures, the first
+whole window included, against the 9,856 that the rule promises.
 
 ### Formal proofs
 
@@ -234,18 +237,15 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.7% (3,376 of 3,387) |
-| RTL branches, after waivers | 90% | 99.2% (971 of 979) |
+| RTL lines, after waivers | 90% | 99.7% (3,532 of 3,541) |
+| RTL branches, after waivers | 90% | 99.3% (1,010 of 1,017) |
 | cover properties of the checkers | every one | 34 of 34 |
-| test-plan entries run | every one | 76 of 76 |
+| test-plan entries run | every one | 89 of 89 |
 
-That run failed the target on three waivers that no longer matched (two moved by the refresh unit's rewrite, and
-the counter's default arm, which the register bench now reaches). With the waivers moved or removed, the report was
-run again on the same coverage files and passes with the figures above. The timing-checker bench failed early in
-that run (fixed since), so its share of the figures comes from short runs. The remaining holes are the ROW_BITS
-clamp of the address map and of the scrub unit, the scrub unit's default state arm, the saturation of the
-accounting sums and the refresh owed counts, two ACTs to one rank in one cycle, a single-bank maintenance PRE on the
-second row lane, a phase counter at its top and WM_HIGH at or below WM_LOW.
+The figures come from the `make coverage` step of the `.ci/run` of this release. The remaining holes are the
+ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the accounting unit's
+upper virtual-time clamp, the saturation of the accounting sums and the refresh owed counts, two ACTs to one rank in
+one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
 
 ### Mutants
 
@@ -268,8 +268,8 @@ The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved 
 - M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the order only on an exact tie
   at that value, so no port-level test can see it.
 
-In this release four rows whose lines were rewritten (M26 and M28 in the register crossing, M45 and M46 in the scrub
-pick) left the table, and M47 to M50 were drawn in their units in their place. Every row was run against this release by `make mutants`.
+The observability rows M42 to M44 are killed by the register unit bench, whose build is a fraction of the top
+level's. MUTANT_NOTE
 
 ### Synthesis
 
@@ -278,63 +278,48 @@ stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner a
 only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,000 gate
 equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
 inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the
-worst path, the report gives the worst path into the registers of each pipeline stage (`STAGE` lines).
+worst path, the report gives the worst path into the registers of each pipeline stage (`STAGE` lines). "Start of
+this release" names the RTL before the row-miss grant, the floor's row-miss urgency and the counter preset.
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_read_queue` | previous release, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
-| `qdc_write_queue` | previous release, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
-| `qdc_scheduler` | previous release, before patrol scrub | 318,555 | 0 | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| `qdc_timing_checker` | previous release | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
-| `qdc_part_acct` | previous release, before patrol scrub | 65,798 | 0 | +999 | 30 | `tc_issue_i` to `usage100_q` |
-| `qdc_refresh` | previous release | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
-| `qdc_ecc_enc` | previous release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| `qdc_ecc_dec` | previous release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
-| `qdc_axi_frontend` | previous release, before the error-read reserve change | 50,005 | 8 | +1,124 | 18 | |
-| `qdc_rh_tracker` | previous release | 18,081 | 16 | +1,707 | 13 | |
-| `qdc_phy_if` | release before the previous | 5,920 | 0 | +1,825 | 1 | |
-
+| `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
+| `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_read_queue` | two releases back, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
+| `qdc_write_queue` | two releases back, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
+| `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
+| `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
+| `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | two releases back | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_axi_frontend` | two releases back | 50,005 | 8 | +1,124 | 18 | |
+| `qdc_rh_tracker` | two releases back | 18,081 | 16 | +1,707 | 13 | |
 | `qdc_scrub` | previous release | 1,150 | 0 | +1,838 | 1 | `phy_fatal_i` to `scrub_rq_valid_o` |
 | `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
 | `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | previous release | 8,626 | 0 | +1,957 | 24 | `apb_regs_addr_o` to `part_staged_q`, across the crossing |
 
-The first eight rows were run with the hierarchy kept, the next four flattened and the last three with the
-hierarchy kept. This release changed the queues (scrub requester, fill withdrawal), the scheduler (counting in
-picks, auto-precharge in S2, the lag hold, the lock copy), the timing checker (maintenance rules), the accounting
-unit (lag hold), the refresh unit (overlapping sequences), the front end (ENABLE drain) and the register crossing
-(phase bit) after the runs above, and none of them has been synthesized again. The `qdc_regs` path crosses from
-the APB side to the core under the one-period crossing exception of the constraints. The stages of the design
-review (DR-10 and DR-11) measured as below on the previous release. Each figure is the worst setup slack into the
-stage's registers from the `STAGE` line of the unit's run, and "from flops" is the worst path that starts at a
-register of the unit.
+The whole design (`make synth`, 2 hours 38 minutes on a shared machine, 119,985 square microns) fails 325 MHz at the
+slow corner by 1,255 ps. The worst path starts at the `phy_ready` port, which arrives at 615 ps, and runs through 16
+gates of the timing checker. One OR3 cell there drives 438 loads across the boundaries of the 64 bank machines with
+no buffer, at a slew of 3.1 ns, and that net and the inverter after it take about 2.2 ns of the 4.3 ns path. In
+this run the bank machines stay modules of their own, and synthesis puts no buffer across a kept boundary. Placement
+would buffer such a fan-out, but no run after placement has shown that the path then meets. The whole design of the
+previous release met 325 MHz with +617 ps (S2 at depth 41). The unit rows of the queues, timing checker, front end
+and register file predate their last changes.
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
-| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +1,146 | 29 | `tc_issue_i` to `col_second_s1a_o` |
-| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +379 | 45 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| S1b, from flops | `make synth TOP=qdc_scheduler` | +680 | 47 | `sched_col_pick_o` to `sched_row_pick_o` |
-| S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
-| S2, from flops | `make synth TOP=qdc_timing_checker` | +1,238 | 38 | rank busy timer to `tc_bank_state_o` |
-| row hits, read queue | `make synth TOP=qdc_read_queue` | +1,781 | 14 | `fe_rq_install_i` to `hit_o` |
-| row hits, write queue | `make synth TOP=qdc_write_queue` | +1,359 | 23 | `fe_wq_install_i` to `hit_o` |
-| accounting order | `make synth TOP=qdc_part_acct` | +2,277 | 15 | `vt_q` to `goes_before_q` |
-| ECC encoder, syndrome stage | `make synth TOP=qdc_ecc_enc` | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| ECC encoder, burst stage | `make synth TOP=qdc_ecc_enc` | +2,774 | 5 | `valid_s1_q` to `enc_phy_burst_o` |
-| ECC decoder, syndrome stage | `make synth TOP=qdc_ecc_dec` | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
-| ECC decoder, correction stage | `make synth TOP=qdc_ecc_dec` | +2,145 | 16 | `syndrome1_s1_q` to `dec_data_q` |
-
-The whole design (`make synth`) of the previous release, with patrol scrub, the read-latency maximum and the split
-register file (RTL at the start of this release), finished with the hierarchy kept in 3 hours 22 minutes (8,205 s of
-CPU, on a machine shared with other builds) at 878,799 cells, 32 of them macros, and 114,142 square microns. At the
-slow corner it met 325 MHz with a worst setup slack of +617 ps at no failing endpoint, on a path of logic depth 41
-from the `phy_ready` port to the timing checker's bank state. Its `STAGE` lines give S1a +1,394 ps (depth 31), S1b
-+702 ps (depth 48, from the write queue's scheduler entries to the scheduler's row pick), S2 +617 ps (depth 41) and
-the accounting order +2,265 ps (depth 13). The whole design of this release, with the changes listed above, has not
-been synthesized.
-
-Keeping the 64 bank machines as modules of their own cut the timing checker's unit run from about 90 to 26 minutes,
-but S2 then failed by 912 ps at 924 endpoints (worst path `ref_tc_maint_i` to `tc_bank_state_o`, logic depth 31), so
-the bank machines stay flattened.
+| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +723 | 39 | `cfg_i` to `col_second_s1a_o` |
+| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| S1a, whole design | `make synth` | +1,226 | 38 | |
+| S1b, whole design | `make synth` | +656 | 50 | `sched_row_pick_o` to `sched_row_pick_o` |
+| S2 issue loop and bank state, whole design | `make synth` | -952 | 27 | `phy_ready` to `tc_bank_state_o` |
+| row hits, read queue, whole design | `make synth` | +2,126 | 20 | |
+| row hits, write queue, whole design | `make synth` | +1,688 | 28 | |
+| accounting order, unit | `make synth TOP=qdc_part_acct` | +1,650 | 18 | `ref_acct_block_i` to `vmin_member_q` |
+| accounting, other registers, whole design | `make synth` | +1,321 | 36 | |
+| ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,427, +2,774 | 10, 5 | |
+| ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,475, +2,147 | 10, 16 | |
 
 ### Layout and gate level
 
@@ -344,72 +329,82 @@ on every port, and `make pnr-summary` prints each run's cells, macros, area, wor
 corner, routed nets and DRC count. It fails on a missing report or section, an unparsed line, an unrouted net, a
 DRC violation or negative slack. A run must stay near 40,000 cells, so the runs use the reduced sizes that
 `QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). The
-full sizes stay the default. Even reduced, the scheduler is 72,229 cells, and the timing checker (93,680) and the
-accounting unit (65,798) do not shrink with the queue depths, so `make pnr` lays out the scheduler's select, pick
-and bank units and the timing checker's bank machines and rank and bus timers instead.
+full sizes stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker (93,680) and
+the accounting unit (65,798) do not shrink with the queue depths, so `make pnr` lays out the scheduler's select,
+pick and bank units and the timing checker's bank machines and rank and bus timers instead. `qdc_sched_pick` has no
+clock port, so it is timed from port to port against a virtual clock with the same port delays.
 
 | run | RTL | cells | macros | area (um^2) | setup WC / BC (ps) | hold WC / BC (ps) | nets routed | DRC | run time |
 |---|---|---|---|---|---|---|---|---|---|
-| `qdc_bank_machine`, `make pnr` | start of this release | 836 | 0 | 90.9 | +1,343 / +1,619 | +74 / +38 | 955 of 955 | 0 | 51 min |
+| `qdc_bank_machine`, `make pnr` | previous release | 836 | 0 | 90.9 | +1,343 / +1,619 | +74 / +38 | 955 of 955 | 0 | 51 min |
+| `qdc_sched_pick`, `make pnr` | start of this release | 5,989 | 0 | 613.0 | +892 / +1,401 | +135 / +114 | 6,797 of 6,797 | 0 | 49 min |
+| `qdc_rank_timer`, `make pnr` | start of this release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
+| `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
 
-Only this run finished. The runs of the read queue (14,356 cells, +1,081 ps after global route with 977 slew
-violations), the read-queue `qdc_sched_select` (23,197 cells, +1,516 ps at clock-tree synthesis), `qdc_sched_pick`
-(5,126 cells, +949 ps after global route), the write queue (33,581 cells and 8 macros, stopped in placement) and a
-rank timer (9,600 cells, stopped at clock-tree synthesis) were stopped before detailed routing finished, and the
-other units were not started.
+No run needed repair settings beyond the flow's defaults. The read queue, `qdc_sched_select`, `qdc_sched_bank`,
+the write queue, `qdc_part_order` and the front end have not been laid out to the end. Earlier runs of the read
+queue (14,356 cells, +1,081 ps after global route with 977 slew violations) and of `qdc_sched_select` (23,197
+cells, +1,516 ps at clock-tree synthesis) were stopped before detailed routing, and the write queue stopped in
+placement.
 
-`make gate` synthesizes the reduced top level and runs `test_random_mix` with the scoreboard on the reduced RTL
-(Verilator) and on the netlist (Icarus with the ASAP7 cell models read from the flow's platform), and a reset test
-that fails on any X or Z on a control output for 200 cycles after reset from X. The reduced RTL passes its test.
-The reduced top-level synthesis did not finish within two hours on a shared machine, so neither netlist test has run.
+`make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents) and
+runs `test_random_mix` with the scoreboard on the reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7
+cell models read from the flow's platform), and a reset test that fails on any X or Z on a valid, ready, PREADY,
+PSLVERR or irq output in the 200 cycles after a reset from X. RLAST, RID, RRESP, BID and BRESP are checked only
+while their valid is high, as they are payload. On the reduced top level of the start of this release (462,360
+cells, synthesized in 1 hour 41 minutes) all three pass: the netlist test ran 748 reads, 364 writes and 1,159 bursts
+in 31 minutes of simulation, and the reset test saw every control output known. The netlist left bring-up about
+1,560 ns earlier than the RTL and issued 1,159 bursts against 1,170, with the same reads and writes, and the cause
+of that difference has not been found. The netlist of the final RTL of this release has not been simulated.
 
 ## Known issues
 
 Targets:
 
-- The fairness target is missed by the weight-1 partition (figures above). This release holds a partition that runs
-  more than ACCT_LAG ahead of the smallest virtual time among contending partitions, which brought the other three
-  partitions within 5% in both tests and both spans, after three attempts at the hold (ACTs alone, ACTs and PREs at
-  LAG 32, PREs stopped at half the ACT limit) and the reset LAG of 512. The accounting unit's own charges over 8,000
-  cycles give exactly 0.400, 0.300, 0.200 and 0.100. The test's trace model charges a PRE to the partition of the
-  next ACT on its bank, or to nobody if that ACT comes more than 32 cycles later, where the specification charges it
-  to the request whose row miss forced it, and the difference falls on the weight-1 partition. The model has not
-  been brought to the specification's rule.
-- The isolation target is missed in same-bank refresh mode, 84 cycles against 83.5. Refresh sequences now overlap
-  and hold a bank set only for its precharge and refresh, which took the figure from 98 to 91 with the old victim
-  configuration, and the victim's floor now covers its own demand. Of the six reads above the 99th percentile, one
-  waited on a refresh or RFM of its bank and six waited through a write batch, in which another partition's write
-  miss closed the row opened for them. The lag hold alone raised the figure from 98 to 113 with the old victim floor
-  of 15%, because weight becomes a rate limit for a partition whose floor does not cover its demand.
-- `test_floor`: a 50% floor on reads of one row reaches 9,744 to 9,776 of the 9,856 DRAM clocks the rule promises in
-  its first window, and its floor in the second.
-- The whole design of this release has not been synthesized (see the synthesis section). The previous release took
-  3 hours 22 minutes on a shared machine, most of it in ABC on the timing checker's own logic.
-- Every unit that this release changed (queues, scheduler, timing checker, accounting unit, refresh unit, front end,
-  register crossing) has no synthesis figure on its current RTL. The scheduler mapped to about 319,000 cells with
-  S1b at +379 ps and logic depth 45, and this release adds an auto-precharge multiplexer (64 to 1) after the S1b
-  flops into S2, the lag-hold mask in S1a and a registered maintenance view in the timing checker.
-- Many paths that met timing were well past the budget of about 18 gate levels a cycle (S1b 45 to 47, S2 38, the
-  whole design 40, the accounting unit and the write queue 30, fanout buffers included), and every synthesis figure
-  is before placement.
-- Layout (`make pnr`) has finished only the bank machine. S1b and S2 have not been timed with wires, and the
-  scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
-- The netlist half of `make gate` (the top-level test on the netlist and the reset test from X) has not run, because
-  the reduced top-level synthesis did not finish.
-- Random 2:1 read-to-write throughput fell from 74.6% to 65.6%, and random reads from 81.2% to 80.5%, both above
-  their targets. Exact write batches (24 WRs where they ran 27 to 28) turn the bus around more often, and the lag
-  hold took each of them to about 72.5% alone. Their combination has not been studied.
+- The isolation target is missed in same-bank refresh mode, 113 cycles against 83.5 (84 before the row-miss
+  grant). With the grant, a row opened for another partition stays open for that partition's column command, so the
+  10% reader's row miss can wait up to the grant's 64-cycle lapse, and its reads above the 99th percentile fall in
+  write batches of 8 WRs, most of them also behind another partition's row in their bank. Two further attempts made
+  it worse: letting an urgent partition's PRE close a row protected for a non-urgent one (122 cycles), and giving
+  the protected row's column command priority over other column commands (121 cycles), because the priority goes to
+  the saturating partitions' requests ahead of the urgent reader's hits. Neither was kept.
+- The whole design fails 325 MHz before placement by 1,255 ps at 1,553 endpoints (`make synth`, RTL at the start of
+  this release), on the unbuffered fan-out of `phy_ready` into the 64 bank machines described in the synthesis
+  section. The fix, flattening the bank machines into the timing checker again or buffering that fan-out in the RTL,
+  has not been run. The row-miss grant, the floor's row-miss urgency and the counter preset have not been
+  synthesized as part of the whole design.
+- The queues, timing checker, refresh unit, front end and register file have no synthesis figure on their current
+  RTL (the table names the RTL of each row).
+- Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
+  50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
+  and every synthesis figure is before placement.
+- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer and the bus timer. The read
+  and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
+  to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
+  accounting unit are too large for one run even at the reduced sizes.
+- The gate-level tests passed on the netlist of the reduced top level at the start of this release. The netlist of
+  the final RTL has not been built or simulated.
+- Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
+  scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
+  batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
+  72.2% to 66.2% with exact batches) and exact batches about 2 points (73.9% to 72.2% at LAG 0, 68.3% to 66.2% at
+  LAG 512), so the two costs add. Under random traffic the partitions that happen to receive more requests drift
+  more than LAG ahead of Vmin and are held in read mode, one or two at a time, in episodes of about 60 cycles.
+  Exact batches run 24 WRs where 27 ran before. No recovery was attempted, because it needs a change to the lag
+  hold's read-mode rule.
 
 Design:
 
+- A refresh or RFM ends a reservation, and a grant lapses 48 to 64 cycles after it starts, so in those cases the
+  PRE's partition can still pay for a row miss that another partition then uses (review row RM-10).
+- The floor's row-miss urgency of the accounting unit (a PRE charged below the floor keeps its partition urgent until
+  the bank's ACT) was built before the row-miss grant. Whether `test_floor` still needs it with the grant has not
+  been measured.
+- The grant logic of the scheduler has no cover property, and its release causes and bound are checked by the
+  scheduler checker's assertions only.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
   earlier in the order. An exact rule needs a bank by partition hit summary per queue, estimated at 40,000 to 60,000
   cells each.
-- `test_min_write_batch`: with MIN_WR_BATCH 4 the test's traffic fills the write side, reads stall behind held
-  writes at the mesh, and batches that start with no read waiting run 15 to 17 WRs until an urgent read arrives.
-  The specification allows such batches, and the test counts them as batches entered with an urgent read waiting.
-  The test has not been changed.
-- A column pick that S2 dropped still counts in the hit streak, so a streak can end one column command early.
 - Findings of the lag hold's review not fixed (rows LR-3, LR-6, LR-9, LR-10 in part and LR-11 of the design review):
   a partition at the smallest virtual time that is limited by its own bank timing holds the others to its pace, a
   partition whose requests are all row hits is never held, partial writes and forced write mode let a held
@@ -418,31 +413,40 @@ Design:
   scrub priority, and so do reads of the line behind it. No test forces that drop.
 - Under a steady stream of hits to its bank, a PRE of the scrub requester waits for a gap. Scrub RDs go only in read
   mode and count in the read-phase RD count of the write-batch rule.
-- The per-partition counters share one high-half snapshot, so reading another counter's low half between the two
-  halves of one counter breaks its consistency. Events within two cycles of a counter clear may be lost.
+- The per-partition counters share one high-half snapshot and one staged preset half, so reading or presetting
+  another counter between the two halves of one counter breaks its consistency. Events within two cycles of a
+  counter clear may be lost.
 - The maximum read latency depends on two front-end timings (allocation exactly one cycle after the take, and no AR
   accepted while one is held). Both are asserted, but a front-end change that breaks them gives wrong latencies.
 
 Verification:
 
-- `make ci` time: a clean `.ci/run` has not been timed on this release (see Running the checks), and
-  on two cores only the steps up to the coverage report were timed, on a loaded machine.
+- `make ci` time: CI_TIME_NOTE
 - Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
-  bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only.
-- The tracker's order among entries that share the smallest count cannot be seen at its ports, because which of them
-  is replaced changes no later count, so a fault that only reverses that order survives every test. eqy cannot prove
-  it equivalent, because the two tables hold different rows.
-- No top-level run takes a counter past bit 31. The cheapest, DRAM_TIME at costs of 255, needs about 16.6 million
-  cycles, about ten hours at this design's simulation speed. The high-half latch and the wrap at 2^48 are tested
-  only in the register unit testbench.
-- `test_max_read_latency_saturates` and `test_ecc_ce_count_saturates` each simulate 66,000 to 72,000 cycles.
+  bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
+  a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
+- The tracker's order among entries that share the smallest count cannot be seen at its ports. A row's count is
+  its entry's count when it is in the table and the smallest count otherwise, whichever entry was replaced, and the
+  tracker bench's model check over every reachable pair of small tables confirms it. A fault that only reverses the
+  order passes the whole tracker bench, and no mutant row reverses it. eqy cannot prove such a fault equivalent,
+  because the two tables hold different rows.
+- No top-level run counts a counter past bit 31. `test_counter_preset_crosses_halves` presets counters just under
+  2^32 and 2^48 through their registers and drives traffic across both, and counting there from zero would take
+  about ten hours of simulation.
+- `test_ecc_ce_count_saturates` simulates 67,245 cycles and `test_max_read_latency_saturates` 66,313. The latter
+  needs at least 65,536 cycles for a stamp to saturate, and its Python already sleeps through them.
 - A decoder result in the cycle of an ECC_LOG_CLEAR cannot be aimed at from the ports.
 - `test_progress_dropped_write_pick_then_capped` passes, but the ports cannot show that a dropped WR pick lands just
   before the cap, so TR-2 has no test that is known to reach it.
-- The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name.
-- DRAM_TIME is tested with one partition per bank only, so a PRE forced on another partition's open row is not
-  covered. CAPPED is checked within 4 cycles per window, and the counts after a clear under traffic within a
-  4-cycle margin.
+- The row-miss tests cannot show at the ports that a fill was withdrawn, that CTRL.ENABLE fell, or that write mode
+  was forced between a PRE and its ACT, so `test_rowmiss_fill_withdrawn`, `test_rowmiss_enable_cleared` and the two
+  forced-write tests check completion and data only. Their trace checks count a stolen ACT within 48 cycles of the
+  PRE and a row closed unused within 48 cycles of its ACT.
+- The scrub smoke tests (`test_scrub_smoke`) read the scrub unit's state register by name, which `dv/top_access.vlt`
+  makes public.
+- DRAM_TIME in `test_counters_against_traffic` runs with one partition per bank. `test_rowmiss_stolen_pre` checks it
+  against the charge model with PREs forced on other partitions' rows. CAPPED is checked within 4 cycles per window,
+  and the counts after a clear under traffic within a 4-cycle margin.
 - The scrub interval is checked loosely (consecutive scrub reads more than INTERVAL and at most INTERVAL + 200
   cycles apart), the lowest priority of scrub is not checked at the ports, and a SCRUB_POS move allows up to two
   reads of the old walk, because the cycle in which the write lands in the core cannot be seen.
@@ -453,6 +457,6 @@ Verification:
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
-- The top-level build passes `-MAKEFLAGS OPT_SLOW=-O0`, which has no effect because cocotb runs make itself.
 - `make mutants` builds unit benches at -O0, so the register suite's base run and M29, whose killer runs the whole
-  register suite before the RAM test that kills it, take the longest.
+  register suite before the RAM test that kills it, take the longest. Top-level mutant builds gain little from
+  ccache, because each mutant's copy of the RTL has its own path.
