@@ -99,24 +99,22 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
-checks for latches, loops, undriven and multiply driven nets), `make coverage`, `make formal` and `make mutants`.
-`make coverage` runs every unit and top-level test of `make test` once, with assertions and coverage on, and then
-reports coverage, so CI runs each test once. `make test` runs the same tests without coverage. `.ci/run` installs
-the Python packages listed in `dv/requirements.txt` and the rumur and ccache packages first. A test listed as a
-known issue runs as an expected failure and does not fail CI. `make model` runs the ordering models with rumur,
-`make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the gate-level tests. None of these is
-part of CI.
+checks for latches, loops, undriven and multiply driven nets) and `make formal` at once, and then `make coverage`
+and `make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. `make coverage`
+runs every unit bench and top-level test of `make test` once, with assertions and coverage on, and then reports
+coverage, so CI runs each test once. `make test` runs the same tests without coverage. Job counts come from `nproc`,
+which follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at most four
+(`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override them). Unit benches and top-level tests share one
+pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its own,
+which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
+build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The models are
+compiled at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in
+`dv/top_access.vlt`. `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache
+packages first. A test listed as a known issue runs as an expected failure and does not fail CI. `make model` runs
+the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
+gate-level tests. None of these is part of CI.
 
-A `.ci/run` on a clean clone of this release took 4 minutes for `make lint` and `make elab`, 6 minutes for the unit
-benches and 26 minutes for the top-level tests in `make coverage` (8 cores), while `make mutants` ran beside it on
-the same machine. `make formal` took 105 s with four jobs, and `make mutants` 29 minutes with four jobs
-beside the coverage run. The sum, about 67 minutes, misses the aim of half an hour on 8 cores. That run's
-coverage report failed on three stale waivers and its timing unit bench on the accounting configuration's new
-width, both fixed since. After the fixes the timing bench passed alone with coverage and `make mutants` passed with
-every base run, but `.ci/run` has not been run whole on this release. On two cores (`taskset`, while other
-builds loaded the machine) the previous state of the checks took 85 minutes up to the coverage report (28 minutes
-of unit benches, 51 of top-level tests) and then stopped on a stale waiver, so `make formal` and `make mutants` were
-not timed on two cores.
+CI_TIMES
 
 ## Measured results
 
@@ -162,37 +160,37 @@ whole window included, against the 9,856 that the rule promises.
 result and run time. Each property is an immediate assertion in a wrapper of its unit, and the same property is
 concurrent SVA in a bound checker, so it also runs in every simulation. A property that is not proved or bounded
 fails the target, except those listed as known issues of `formal/run_formal.py` (none at present). The times below
-are from one run with two jobs (`make formal FORMAL_JOBS=2`) on a shared, loaded machine. The run took 195 s for
-all 26 properties, and 318 s of processor time summed over the tasks.
+are from the `make formal` step of the `.ci/run` of this release, with six jobs beside lint and elaboration on a
+loaded machine, and the 26 properties took 100 s of wall time.
 
 | property | unit and size | result | time |
 |---|---|---|---|
 | a read index is handed out only while free | `qdc_fe_read`, full size | proved | 5 s |
-| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 9 s |
+| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 10 s |
 | no B without an accepted write | `qdc_fe_write`, full size | proved | 4 s |
-| B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 3 s |
-| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 6 s |
-| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 28 s |
-| occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
+| B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 5 s |
+| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 7 s |
+| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 45 s |
+| occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 1 s |
 | occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
-| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
-| the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 2 s |
-| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 32 s |
-| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 28 s |
-| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 34 s |
-| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 13 s |
-| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 9 s |
-| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 6 s |
-| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 4 s |
-| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 17 s |
-| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 26 s |
+| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 3 s |
+| the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 3 s |
+| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 48 s |
+| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 54 s |
+| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 57 s |
+| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 20 s |
+| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 34 s |
+| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 8 s |
+| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 12 s |
+| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 22 s |
+| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 35 s |
 | at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | proved | 2 s |
-| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 8 s |
-| the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 15 s |
-| reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 29 s |
-| a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 9 s |
-| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 11 s |
-| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | bounded, depth 16 | 43 s |
+| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 11 s |
+| the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 19 s |
+| reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 26 s |
+| a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 10 s |
+| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 10 s |
+| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | bounded, depth 16 | 34 s |
 
 Every assumption of a wrapper constrains only the unit's environment and gives its reason. The ones that the
 proofs above rest on are:
