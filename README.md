@@ -114,7 +114,11 @@ packages first. A test listed as a known issue runs as an expected failure and d
 the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
 gate-level tests. None of these is part of CI.
 
-CI_TIMES
+The `.ci/run` of this release passed on a clean clone in 45 minutes (2,727 s) on six of the machine's eight cores,
+because a two-core run held the other two. Lint, elaboration and the 26 proofs took 2 minutes, the coverage run's
+211 tests 17 minutes, and `make mutants` with three jobs ended 27 minutes after the coverage run. Its tail is the
+register unit bench, whose base run and mutants build at -O0 and run the whole register suite. This misses the aim
+of half an hour on eight cores. TWO_CORE
 
 ## Measured results
 
@@ -267,7 +271,8 @@ The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved 
   at that value, so no port-level test can see it.
 
 The observability rows M42 to M44 are killed by the register unit bench, whose build is a fraction of the top
-level's. MUTANT_NOTE
+level's. The `make mutants` step of this release's `.ci/run` gave 39 killed, 1 equivalent (M03) and 1 waived
+(M38), and every row was run against the final RTL.
 
 ### Synthesis
 
@@ -419,7 +424,8 @@ Design:
 
 Verification:
 
-- `make ci` time: CI_TIME_NOTE
+- `make ci` time: 45 minutes on six cores against the aim of half an hour on eight, with the register mutants at
+  -O0 as the tail (see Running the checks). TWO_CORE_NOTE
 - Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
   bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
   a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
