@@ -80,7 +80,7 @@ coverage-report:
 relocate:
 	$(PYTHON) scripts/mutants.py relocate
 
-# Mutants run at once, half as many as there are cores unless MUTANT_JOBS says. A top-level mutant builds its
+# Mutants run at once, half as many as there are cores (two to four) unless MUTANT_JOBS says. A top-level mutant builds its
 # simulator on its share of the cores.
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))

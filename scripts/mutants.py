@@ -514,7 +514,8 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=1800)
     # Each mutant builds its own simulator, so at most four build at once, and half the cores leave the others to
     # the coverage run beside it.
-    run_parser.add_argument("--jobs", type=int, default=max(1, min(4, len(os.sched_getaffinity(0)) // 2)))
+    # At least two, so that a two-core machine keeps both cores busy once the coverage run beside it has ended
+    run_parser.add_argument("--jobs", type=int, default=max(2, min(4, len(os.sched_getaffinity(0)) // 2)))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

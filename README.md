@@ -103,7 +103,7 @@ checks for latches, loops, undriven and multiply driven nets) and `make formal` 
 and `make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. `make coverage`
 runs every unit bench and top-level test of `make test` once, with assertions and coverage on, and then reports
 coverage, so CI runs each test once. `make test` runs the same tests without coverage. Job counts come from `nproc`,
-which follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at most four
+which follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at least two and at most four
 (`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override them). Unit benches and top-level tests share one
 pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its own,
 which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
