@@ -118,7 +118,14 @@ The `.ci/run` of this release passed on a clean clone in 45 minutes (2,727 s) on
 because a two-core run held the other two. Lint, elaboration and the 26 proofs took 2 minutes, the coverage run's
 211 tests 17 minutes, and `make mutants` with three jobs ended 27 minutes after the coverage run. Its tail is the
 register unit bench, whose base run and mutants build at -O0 and run the whole register suite. This misses the aim
-of half an hour on eight cores. TWO_CORE
+of half an hour on eight cores.
+
+On two cores (`taskset -c 0,1`, with other builds on the remaining cores) `.ci/run` passed in 102 minutes (6,115 s)
+on this release before the row-miss grant and its tests merged. Lint, elaboration and formal took 3 minutes and the
+coverage run 40 minutes, but `make mutants` then ran one mutant at a time on one core for another hour, 13 minutes
+of it on M29 alone, whose killer ran the whole register suite at -O0. Since that run, M29 is killed by the RAM
+wrapper bench alone in under a minute, and mutants run at least two at a time. By the run's own timeline that
+should bring two cores to about 80 minutes, but it has not been measured.
 
 ## Measured results
 
@@ -425,7 +432,8 @@ Design:
 Verification:
 
 - `make ci` time: 45 minutes on six cores against the aim of half an hour on eight, with the register mutants at
-  -O0 as the tail (see Running the checks). TWO_CORE_NOTE
+  -O0 as the tail (see Running the checks). On two cores it took 102 minutes before the last two changes to the
+  mutant runner, close to CI's limit of two hours, and the figure after them is an estimate.
 - Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
   bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
   a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
