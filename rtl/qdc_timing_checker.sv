@@ -26,7 +26,7 @@ module qdc_timing_checker
   logic enable_q;
   tc_delay_t delay_q;
   tc_delay_t delay_d;
-  logic issue_gate_s2;
+  logic pick_gate_s2;
 
   always_comb begin
     delay_d.rcd = offset_of(cfg_i.tim.t_rcd) - offset_t'(SLOTS);
@@ -75,8 +75,11 @@ module qdc_timing_checker
 
   // The PHY takes a command in cycle n only if phy_ready was high in n-1.
   // Commands chosen here leave the S3 flops in the next cycle, so the current
-  // phy_ready is the one that counts.
-  assign issue_gate_s2 = enable_q && cfg_i.enable && !phy_fatal_i && phy_ready_i;
+  // phy_ready is the one that counts. It gates the chosen slots at the end of
+  // S2 (ISSUE GATE below), not the picks: a low phy_ready drops every lane
+  // alike, so the slot choice needs it nowhere, and the late input passes one
+  // gate before the bank machines and timers.
+  assign pick_gate_s2 = enable_q && cfg_i.enable && !phy_fatal_i;
 
   // SAME-CYCLE SPACING MASKS
   // Slots at least tPPD or tRRD after each slot, registered from the held
@@ -280,7 +283,7 @@ module qdc_timing_checker
   // A single-bank PRE goes out on the second row lane, so it waits for a cycle
   // without a second row pick.
   assign maint_single_pre = maint.cmd == CMD_PRE;
-  assign maint_eligible_s2 = maint.valid && (maint_pre_type || maint_ref_type) && issue_gate_s2 &&
+  assign maint_eligible_s2 = maint.valid && (maint_pre_type || maint_ref_type) && pick_gate_s2 &&
                              !maint_conflict && !maint_issued_q &&
                              !(maint_single_pre && sched_row_pick_i[1].valid) &&
                              (maint_closed || !maint_ref_type);
@@ -295,7 +298,7 @@ module qdc_timing_checker
 
   assign col = sched_col_pick_i;
   assign {col_rank, col_bg, col_ba} = col.bank;
-  assign col_eligible_s2 = col.valid && issue_gate_s2 && bank_open[col.bank] &&
+  assign col_eligible_s2 = col.valid && pick_gate_s2 && bank_open[col.bank] &&
                            bank_row[col.bank] == col.row;
   always_comb begin
     col_allowed_s2 = allowed_slots(bank_cas_code[col.bank]);
@@ -346,7 +349,7 @@ module qdc_timing_checker
     end else begin : g_second
       assign same_bank = row[0].valid && row[0].bank == row[lane].bank;
     end
-    assign row_eligible_s2[lane] = row[lane].valid && issue_gate_s2 && state_ok && !col_conflict &&
+    assign row_eligible_s2[lane] = row[lane].valid && pick_gate_s2 && state_ok && !col_conflict &&
                                    !maint_overlap && !same_bank;
 
     always_comb begin
@@ -374,6 +377,12 @@ module qdc_timing_checker
 
   logic carry_busy_q;
   slot_mask_t busy_start;
+  // Slots chosen before phy_ready (_pick) and after it (_s2)
+  slot_mask_t maint_pick_slot;
+  slot_mask_t col_pick_slot;
+  slot_mask_t row_pick_slot[ROW_LANES];
+  logic maint_pick;
+  logic col_pick;
   slot_mask_t maint_slot_s2;
   slot_mask_t col_slot_s2;
   slot_mask_t row_slot_s2[ROW_LANES];
@@ -388,15 +397,15 @@ module qdc_timing_checker
 
   assign busy_start = {{(SLOTS - 1) {1'b0}}, carry_busy_q};
   assign maint_candidates = maint_allowed_s2 & ~busy_start & {SLOTS{maint_eligible_s2}};
-  assign maint_slot_s2 = first_slot(maint_candidates);
-  assign maint_issue_s2 = |maint_candidates;
-  assign busy_after_maint = busy_start | maint_slot_s2;
+  assign maint_pick_slot = first_slot(maint_candidates);
+  assign maint_pick = |maint_candidates;
+  assign busy_after_maint = busy_start | maint_pick_slot;
 
   assign col_candidates = col_allowed_s2 & fitting_slots(
       busy_after_maint, 1'b1
   ) & {SLOTS{col_eligible_s2}};
-  assign col_slot_s2 = first_slot(col_candidates);
-  assign col_issue_s2 = |col_candidates;
+  assign col_pick_slot = first_slot(col_candidates);
+  assign col_pick = |col_candidates;
 
   // SAME-RANK ORDER OF ROW COMMANDS
   // A row PRE follows a maintenance PRE-type command of its rank by tPPD, and a
@@ -415,11 +424,11 @@ module qdc_timing_checker
     always_comb begin
       after_maint = '0;
       for (int slot = 0; slot < SLOTS; slot++) begin
-        after_maint |= maint_slot_s2[slot] ? ppd_after[slot] : '0;
+        after_maint |= maint_pick_slot[slot] ? ppd_after[slot] : '0;
       end
     end
 
-    assign maint_near = maint_issue_s2 && maint_pre_type && row[lane].pre &&
+    assign maint_near = maint_pick && maint_pre_type && row[lane].pre &&
                         maint.rank == row_rank[lane];
     assign row_maint_rule[lane] = maint_near ? after_maint : '1;
   end
@@ -454,8 +463,8 @@ module qdc_timing_checker
   logic [OUTCOMES-1:0] col_outcome;
   logic [OUTCOMES-1:0] row0_outcome;
   slot_mask_t row1_by_row0[OUTCOMES];
-  slot_mask_t row0_slot_s2;
-  slot_mask_t row1_slot_s2;
+  slot_mask_t row0_pick_slot;
+  slot_mask_t row1_pick_slot;
 
   always_comb begin
     for (int col_choice = 0; col_choice < OUTCOMES; col_choice++) begin
@@ -473,7 +482,7 @@ module qdc_timing_checker
     end
   end
 
-  assign col_outcome = {!col_issue_s2, col_slot_s2};
+  assign col_outcome = {!col_pick, col_pick_slot};
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -481,7 +490,7 @@ module qdc_timing_checker
       for (int col_choice = 0; col_choice < OUTCOMES; col_choice++) begin
         terms[col_choice] = col_outcome[col_choice] && row0_option[col_choice][slot];
       end
-      row0_slot_s2[slot] = |terms;
+      row0_pick_slot[slot] = |terms;
       for (int row0_choice = 0; row0_choice < OUTCOMES; row0_choice++) begin
         for (int col_choice = 0; col_choice < OUTCOMES; col_choice++) begin
           terms[col_choice] = col_outcome[col_choice] && row1_option[col_choice][row0_choice][slot];
@@ -491,7 +500,7 @@ module qdc_timing_checker
     end
   end
 
-  assign row0_outcome = {!(|row0_slot_s2), row0_slot_s2};
+  assign row0_outcome = {!(|row0_pick_slot), row0_pick_slot};
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -499,17 +508,28 @@ module qdc_timing_checker
       for (int row0_choice = 0; row0_choice < OUTCOMES; row0_choice++) begin
         terms[row0_choice] = row0_outcome[row0_choice] && row1_by_row0[row0_choice][slot];
       end
-      row1_slot_s2[slot] = |terms;
+      row1_pick_slot[slot] = |terms;
     end
   end
 
-  assign row_slot_s2[0] = row0_slot_s2;
-  assign row_slot_s2[1] = row1_slot_s2;
-  assign row_issue_s2[0] = |row0_slot_s2;
-  assign row_issue_s2[1] = |row1_slot_s2;
+  assign row_pick_slot[0] = row0_pick_slot;
+  assign row_pick_slot[1] = row1_pick_slot;
 
-  assign carry_busy_d = col_slot_s2[SLOTS-1] || (row_act[0] && row0_slot_s2[SLOTS-1]) ||
-                        (row_act[1] && row1_slot_s2[SLOTS-1]);
+  // ISSUE GATE
+  // Everything that changes state or leaves for the PHY takes the gated
+  // slots. The timer values loaded with them take the picks, which equal the
+  // gated slots whenever a load happens.
+  assign maint_slot_s2 = maint_pick_slot & {SLOTS{phy_ready_i}};
+  assign maint_issue_s2 = maint_pick && phy_ready_i;
+  assign col_slot_s2 = col_pick_slot & {SLOTS{phy_ready_i}};
+  assign col_issue_s2 = col_pick && phy_ready_i;
+  for (genvar lane = 0; lane < ROW_LANES; lane++) begin : g_row_gate
+    assign row_slot_s2[lane] = row_pick_slot[lane] & {SLOTS{phy_ready_i}};
+    assign row_issue_s2[lane] = |row_pick_slot[lane] && phy_ready_i;
+  end
+
+  assign carry_busy_d = col_slot_s2[SLOTS-1] || (row_act[0] && row_slot_s2[0][SLOTS-1]) ||
+                        (row_act[1] && row_slot_s2[1][SLOTS-1]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -538,7 +558,7 @@ module qdc_timing_checker
 
   assign col_pre_table = slot_table(col.write ? delay_q.wr_to_pre : delay_q.rtp);
   assign col_pre_load = later_load_at(
-      bank_pre_decay[col.bank], bank_pre_decay_code[col.bank], col_pre_table, col_slot_s2
+      bank_pre_decay[col.bank], bank_pre_decay_code[col.bank], col_pre_table, col_pick_slot
   );
 
   // Auto-precharge starts when the bank could take a PRE, and the next ACT
@@ -549,7 +569,7 @@ module qdc_timing_checker
 
   assign col_reopen_table = slot_table(col.write ? delay_q.wr_rp : delay_q.rtp_rp);
   assign col_reopen_load = later_load_at(
-      bank_reopen_decay[col.bank], bank_reopen_decay_code[col.bank], col_reopen_table, col_slot_s2
+      bank_reopen_decay[col.bank], bank_reopen_decay_code[col.bank], col_reopen_table, col_pick_slot
   );
   always_comb begin
     if (bank_act_decay[col.bank] >= bank_reopen_decay[col.bank]) begin
@@ -561,24 +581,24 @@ module qdc_timing_checker
     end
   end
   assign col_close_load = later_load_at(
-      col_own_close, col_own_close_code, col_reopen_table, col_slot_s2
+      col_own_close, col_own_close_code, col_reopen_table, col_pick_slot
   );
 
-  assign maint_close_load = load_at(slot_table(delay_q.rp), maint_slot_s2);
+  assign maint_close_load = load_at(slot_table(delay_q.rp), maint_pick_slot);
 
   for (genvar lane = 0; lane < ROW_LANES; lane++) begin : g_row_load
-    assign row_act_load[lane] = load_at(slot_table(delay_q.rc), row_slot_s2[lane]);
-    assign row_ras_load[lane] = load_at(slot_table(delay_q.ras), row_slot_s2[lane]);
-    assign row_rcd_load[lane] = load_at(slot_table(delay_q.rcd), row_slot_s2[lane]);
-    assign row_reopen_load[lane] = load_at(slot_table(delay_q.ras_rp), row_slot_s2[lane]);
-    assign row_rp_load[lane] = load_at(slot_table(delay_q.rp), row_slot_s2[lane]);
+    assign row_act_load[lane] = load_at(slot_table(delay_q.rc), row_pick_slot[lane]);
+    assign row_ras_load[lane] = load_at(slot_table(delay_q.ras), row_pick_slot[lane]);
+    assign row_rcd_load[lane] = load_at(slot_table(delay_q.rcd), row_pick_slot[lane]);
+    assign row_reopen_load[lane] = load_at(slot_table(delay_q.ras_rp), row_pick_slot[lane]);
+    assign row_rp_load[lane] = load_at(slot_table(delay_q.rp), row_pick_slot[lane]);
     assign row_close_load[lane] = later_load_at(
         bank_act_decay[row[lane].bank],
         bank_act_decay_code[row[lane].bank],
         slot_table(
             delay_q.rp
         ),
-        row_slot_s2[lane]
+        row_pick_slot[lane]
     );
   end
 
@@ -760,7 +780,7 @@ module qdc_timing_checker
 
     if (col_issue_s2) begin
       issue_d[LANE_COL].valid = 1'b1;
-      issue_d[LANE_COL].slot = slot_index(col_slot_s2);
+      issue_d[LANE_COL].slot = slot_index(col_pick_slot);
       issue_d[LANE_COL].cmd = col.write ? CMD_WR : CMD_RD;
       issue_d[LANE_COL].ap = col.ap;
       issue_d[LANE_COL].rank = col_rank;
@@ -777,7 +797,7 @@ module qdc_timing_checker
     for (int lane = 0; lane < ROW_LANES; lane++) begin
       if (row_issue_s2[lane]) begin
         issue_d[LANE_ROW0+lane].valid = 1'b1;
-        issue_d[LANE_ROW0+lane].slot = slot_index(row_slot_s2[lane]);
+        issue_d[LANE_ROW0+lane].slot = slot_index(row_pick_slot[lane]);
         issue_d[LANE_ROW0+lane].cmd = row[lane].pre ? CMD_PRE : CMD_ACT;
         issue_d[LANE_ROW0+lane].rank = row_rank[lane];
         issue_d[LANE_ROW0+lane].bg = row_bg[lane];
@@ -792,7 +812,7 @@ module qdc_timing_checker
 
     if (maint_issue_s2) begin
       issue_d[maint_lane].valid = 1'b1;
-      issue_d[maint_lane].slot = slot_index(maint_slot_s2);
+      issue_d[maint_lane].slot = slot_index(maint_pick_slot);
       issue_d[maint_lane].cmd = maint.cmd;
       issue_d[maint_lane].rank = maint.rank;
       issue_d[maint_lane].bg = maint.bg;

@@ -28,11 +28,11 @@ export SYNTH_ARGS = -noabc -nofsm -noshare
 # FSM extraction and sharing, one module at a time, and that pass finishes in
 # minutes. OpenSTA times the flattened netlist end to end.
 export SYNTH_HIERARCHICAL ?= 1
-# Kept as modules, the bank machines shortened the timing checker's run about
-# threefold but left S2 failing by 912 ps. They now estimate above this size,
-# so they keep their hierarchy, and the net that fans out to all 64 of them is
-# not buffered before placement.
-export SYNTH_MINIMUM_KEEP_SIZE ?= 1000
+# The bank machines (about 1,030 gate equivalents each) fall under this size
+# and are flattened into the timing checker. Kept as modules, they left the
+# nets that reach all 64 of them unbuffered, because synthesis puts no buffer
+# across a kept boundary, and S2 failed by up to 1,255 ps before placement.
+export SYNTH_MINIMUM_KEEP_SIZE ?= 1500
 # The 64-entry age and wait matrices unroll past slang's default limit of 4000.
 export SYNTH_SLANG_ARGS = --unroll-limit=1000000
 export ADDER_MAP_FILE =
