@@ -160,6 +160,13 @@ TESTS = {
         "test_rowmiss_urgent_wants_reserved_bank",
         "test_rowmiss_hit_cap_meets_kept_row",
     ],
+    "test_phy_ready": [
+        "test_phy_ready_random_all_bank",
+        "test_phy_ready_random_same_bank",
+        "test_phy_ready_single_low_all_bank",
+        "test_phy_ready_single_low_same_bank",
+        "test_phy_ready_scrub_write_back_dropped",
+    ],
 }
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
