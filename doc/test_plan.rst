@@ -117,6 +117,9 @@ test_rowmiss: ``test_rowmiss_refresh_on_reserved_bank``                 RM-6, sa
 test_rowmiss: ``test_rowmiss_rfm_on_reserved_bank``                     RM-6, RFMs due on reserved banks
 test_rowmiss: ``test_rowmiss_urgent_wants_reserved_bank``               RM-9, an urgent partition beside another's reservation
 test_rowmiss: ``test_rowmiss_hit_cap_meets_kept_row``                   RM-8, HIT_CAP 1 with dropped picks beside kept rows
+test_phy_ready: ``test_phy_ready_random_*``                             six partitions' mixed traffic with refresh, RFM and scrub while phy_ready is low in bursts of 1 to 8 cycles a fifth of the time, both refresh modes
+test_phy_ready: ``test_phy_ready_single_low_*``                         one low cycle swept over the cycles after a refresh, a precharge before refresh and an RFM fall due, both refresh modes
+test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scrub write-back's WR dropped by phy_ready as a host write to its line arrives, host bytes land last, latency logged
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches
