@@ -420,7 +420,14 @@ Design:
   partition whose requests are all row hits is never held, partial writes and forced write mode let a held
   partition open rows, and a capped partition's fill can hold another partition's read until the window ends.
 - A host write that arrives while the scrub write-back's WR has been picked and dropped by S2 waits for that WR at
-  scrub priority, and so do reads of the line behind it. No test forces that drop.
+  scrub priority, and so do reads of the line behind a partial host write. `test_phy_ready_scrub_write_back_dropped`
+  forces the drop with eight low cycles of `phy_ready` where the WR goes, and a host write in one of those cycles.
+  In all 22 trials that met the dropped WR (seed 1, `make test-top`), the write-back landed first and the host bytes
+  after it, and reads returned the host data. On an idle controller the host write's WR went 7 to 14 cycles after
+  its handshake for a full line and 31 to 38 cycles for a partial one, whose fill waits for the write-back, and a
+  read behind the partial write took 32 to 39 cycles. Beside a stream of reads the write-back's WR once went 137
+  cycles after the host write's handshake, and the WRs of partial host writes went 134 to 141 cycles after theirs,
+  most of it after their own fill had returned, while the reads held read mode.
 - Under a steady stream of hits to its bank, a PRE of the scrub requester waits for a gap. Scrub RDs go only in read
   mode and count in the read-phase RD count of the write-batch rule.
 - The per-partition counters share one high-half snapshot and one staged preset half, so reading or presetting
