@@ -12,25 +12,29 @@ module qdc_scheduler_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input qdc_part_order_t                 part_order_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input qdc_sched_entry_t                rq_sched_entry_i [RQ_DEPTH],
-    input qdc_sched_entry_t                wq_sched_entry_i [WQ_DEPTH],
-    input qdc_issue_t                      tc_issue_i       [NUM_LANE],
+    input qdc_sched_entry_t                rq_sched_entry_i    [RQ_DEPTH],
+    input qdc_sched_entry_t                wq_sched_entry_i    [WQ_DEPTH],
+    input qdc_issue_t                      tc_issue_i          [NUM_LANE],
     input logic             [NUM_BANK-1:0] ref_sched_block_i,
     input logic                            rq_col_valid_i,
     input logic                            wq_col_valid_i,
     input logic             [RQ_DEPTH-1:0] rq_col_win_i,
     input logic             [WQ_DEPTH-1:0] wq_col_win_i,
     input qdc_col_pick_t                   sched_col_pick_i,
-    input qdc_row_pick_t                   sched_row_pick_i [       2],
+    input qdc_row_pick_t                   sched_row_pick_i    [       2],
     input logic                            scrub_col_go_i,
     input logic                            scrub_row_go_i,
     input logic                            act_best_valid_i,
     input logic                            rq_pre_valid_i,
     input logic                            wq_pre_valid_i,
-    input logic             [ OWNER_W-1:0] reserve_i        [NUM_BANK],
-    input logic             [ OWNER_W-1:0] protect_i        [NUM_BANK],
+    input logic             [ OWNER_W-1:0] reserve_i           [NUM_BANK],
+    input logic             [ OWNER_W-1:0] protect_i           [NUM_BANK],
     input logic                            protect_yield_i,
-    input logic             [NUM_BANK-1:0] cap_reached_i
+    input logic             [NUM_BANK-1:0] cap_reached_i,
+    input logic                            force_write_i,
+    input logic                            reserved_act_ready_i,
+    input logic             [RQ_DEPTH-1:0] rq_act_plain_i,
+    input logic             [WQ_DEPTH-1:0] wq_act_plain_i
 );
 
   // START OF CHECKS
@@ -335,6 +339,27 @@ module qdc_scheduler_checker
     logic [PART_W-1:0]   part;
   } qdc_bank_owner_t;
 
+  // Release causes, one bit each
+  typedef struct packed {
+    logic act;
+    logic left;
+    logic capped;
+    logic act_limited;
+    logic blocked;
+    logic read_mode;
+    logic lapse;
+  } qdc_reserve_cause_t;
+
+  typedef struct packed {
+    logic column;
+    logic precharge;
+    logic left;
+    logic capped;
+    logic blocked;
+    logic read_mode;
+    logic lapse;
+  } qdc_protect_cause_t;
+
   qdc_bank_owner_t   reserve   [NUM_BANK];
   qdc_bank_owner_t   protect   [NUM_BANK];
   logic [BANK_W-1:0] issue_bank[NUM_LANE];
@@ -349,21 +374,49 @@ module qdc_scheduler_checker
     end
   end
 
+  // Per-bank events for the covers. A release is kept only when one cause alone ended the grant.
+  logic               [NUM_BANK-1:0] reserve_started;
+  logic               [NUM_BANK-1:0] reserved_act_issued;
+  logic               [NUM_BANK-1:0] protect_started;
+  logic               [NUM_BANK-1:0] protect_owner_column;
+  logic               [NUM_BANK-1:0] pre_forced;
+  logic               [NUM_BANK-1:0] pre_all_protected;
+  logic               [NUM_BANK-1:0] pre_hit_cap;
+  qdc_reserve_cause_t                reserve_freed           [NUM_BANK];
+  qdc_protect_cause_t                protect_freed           [NUM_BANK];
+
+  // Exceptions seen in S1a, three cycles before a PRE issues
+  logic               [         2:0] force_write_history_q;
+  logic               [         2:0] protect_yield_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      force_write_history_q   <= '0;
+      protect_yield_history_q <= '0;
+    end else begin
+      force_write_history_q   <= {force_write_history_q[1:0], force_write_i};
+      protect_yield_history_q <= {protect_yield_history_q[1:0], protect_yield_i};
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANK; b++) begin : gen_grant
-    logic                act_here;
-    logic                act_owner;
-    logic                pre_here;
-    logic                charged_pre_here;
-    logic [RQ_IDX_W-1:0] pre_idx;
-    logic                pre_write;
-    logic                col_here;
-    logic                maint_close;
-    logic                reserve_valid;
-    logic                reserve_ends;
-    logic                protect_valid;
-    logic                protect_ends;
-    logic [   AGE_W-1:0] reserve_age_q;
-    logic [   AGE_W-1:0] protect_age_q;
+    logic                              act_here;
+    logic                              act_owner;
+    logic                              pre_here;
+    logic                              charged_pre_here;
+    logic               [RQ_IDX_W-1:0] pre_idx;
+    logic                              pre_write;
+    logic                              col_here;
+    logic                              col_owner;
+    logic                              maint_close;
+    logic                              reserve_valid;
+    qdc_reserve_cause_t                reserve_cause;
+    logic                              reserve_ends;
+    logic                              protect_valid;
+    qdc_protect_cause_t                protect_cause;
+    logic                              protect_ends;
+    logic               [   AGE_W-1:0] reserve_age_q;
+    logic               [   AGE_W-1:0] protect_age_q;
 
     always_comb begin
       act_here = 1'b0;
@@ -389,6 +442,8 @@ module qdc_scheduler_checker
       end
       col_here = tc_issue_i[LANE_COL].valid && issue_bank[LANE_COL] == BANK_W'(b)
           && (tc_issue_i[LANE_COL].cmd == CMD_RD || tc_issue_i[LANE_COL].cmd == CMD_WR);
+      col_owner = col_here && (tc_issue_i[LANE_COL].write == protect[b].write)
+          && (tc_issue_i[LANE_COL].idx == protect[b].idx);
       maint_close = tc_issue_i[LANE_MAINT].valid
           && (tc_issue_i[LANE_MAINT].rank == RANK_W'(b >> (BG_W + BA_W)))
           && ((tc_issue_i[LANE_MAINT].cmd == CMD_PREAB)
@@ -396,32 +451,43 @@ module qdc_scheduler_checker
                   && (tc_issue_i[LANE_MAINT].ba == BA_W'(b))));
 
       reserve_valid = reserve[b].valid;
-      reserve_ends = act_here
-          || !(reserve[b].write ? wq_sched_entry_i[reserve[b].idx[WQ_IDX_W-1:0]].valid
-                                : rq_sched_entry_i[reserve[b].idx].valid)
-          || part_order_i.capped[reserve[b].part] || part_order_i.act_limited[reserve[b].part]
-          || ref_sched_block_i[b] || (reserve[b].write && !write_mode_i)
-          || (reserve_age_q >= AGE_W'(GRANT_LAPSE - 1));
+      reserve_cause.act = act_here;
+      reserve_cause.left = !(reserve[b].write ? wq_sched_entry_i[reserve[b].idx[WQ_IDX_W-1:0]].valid
+                                              : rq_sched_entry_i[reserve[b].idx].valid);
+      reserve_cause.capped = part_order_i.capped[reserve[b].part];
+      reserve_cause.act_limited = part_order_i.act_limited[reserve[b].part];
+      reserve_cause.blocked = ref_sched_block_i[b];
+      reserve_cause.read_mode = reserve[b].write && !write_mode_i;
+      reserve_cause.lapse = reserve_age_q >= AGE_W'(GRANT_LAPSE - 1);
+      reserve_ends = |reserve_cause;
+
       protect_valid = protect[b].valid;
-      protect_ends = col_here || pre_here || maint_close
-          || !(protect[b].write ? wq_sched_entry_i[protect[b].idx[WQ_IDX_W-1:0]].valid
-                                : rq_sched_entry_i[protect[b].idx].valid)
-          || part_order_i.capped[protect[b].part] || ref_sched_block_i[b]
-          || (protect[b].write && !write_mode_i)
-          || (protect_age_q >= AGE_W'(GRANT_LAPSE - 1));
+      protect_cause.column = col_here;
+      protect_cause.precharge = pre_here || maint_close;
+      protect_cause.left = !(protect[b].write ? wq_sched_entry_i[protect[b].idx[WQ_IDX_W-1:0]].valid
+                                              : rq_sched_entry_i[protect[b].idx].valid);
+      protect_cause.capped = part_order_i.capped[protect[b].part];
+      protect_cause.blocked = ref_sched_block_i[b];
+      protect_cause.read_mode = protect[b].write && !write_mode_i;
+      protect_cause.lapse = protect_age_q >= AGE_W'(GRANT_LAPSE - 1);
+      protect_ends = |protect_cause;
     end
 
     // A bank is closed while it is reserved and open while it is protected, so a grant that stays
     // valid is one grant. The history is kept in flops of its own.
-    logic                reserve_valid_q;
-    logic                reserve_ends_q;
-    logic                protect_valid_q;
-    logic                protect_ends_q;
-    logic                charged_pre_q;
-    logic [RQ_IDX_W-1:0] pre_idx_q;
-    logic                pre_write_q;
-    logic [         2:0] protect_valid_history_q;
-    logic [         2:0] protect_may_close_history_q;
+    logic                              reserve_valid_q;
+    logic                              reserve_ends_q;
+    qdc_reserve_cause_t                reserve_cause_q;
+    logic                              protect_valid_q;
+    logic                              protect_ends_q;
+    qdc_protect_cause_t                protect_cause_q;
+    logic                              col_owner_q;
+    logic                              charged_pre_q;
+    logic               [RQ_IDX_W-1:0] pre_idx_q;
+    logic                              pre_write_q;
+    logic               [         2:0] protect_valid_history_q;
+    logic               [         2:0] protect_may_close_history_q;
+    logic               [         2:0] cap_reached_history_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -429,20 +495,27 @@ module qdc_scheduler_checker
         protect_age_q <= '0;
         reserve_valid_q <= 1'b0;
         reserve_ends_q <= 1'b0;
+        reserve_cause_q <= '0;
         protect_valid_q <= 1'b0;
         protect_ends_q <= 1'b0;
+        protect_cause_q <= '0;
+        col_owner_q <= 1'b0;
         charged_pre_q <= 1'b0;
         pre_idx_q <= '0;
         pre_write_q <= 1'b0;
         protect_valid_history_q <= '0;
         protect_may_close_history_q <= '0;
+        cap_reached_history_q <= '0;
       end else begin
         reserve_age_q <= reserve_valid ? reserve_age_q + AGE_W'(reserve_age_q != '1) : '0;
         protect_age_q <= protect_valid ? protect_age_q + AGE_W'(protect_age_q != '1) : '0;
         reserve_valid_q <= reserve_valid;
         reserve_ends_q <= reserve_ends;
+        reserve_cause_q <= reserve_cause;
         protect_valid_q <= protect_valid;
         protect_ends_q <= protect_ends;
+        protect_cause_q <= protect_cause;
+        col_owner_q <= col_owner;
         charged_pre_q <= charged_pre_here;
         pre_idx_q <= pre_idx;
         pre_write_q <= pre_write;
@@ -450,8 +523,32 @@ module qdc_scheduler_checker
         protect_may_close_history_q <= {
           protect_may_close_history_q[1:0], protect_yield_i || cap_reached_i[b]
         };
+        cap_reached_history_q <= {cap_reached_history_q[1:0], cap_reached_i[b]};
       end
     end
+
+    // Cover events
+    logic reserve_released;
+    logic protect_released;
+    logic protected_row_closed;
+
+    assign reserve_released = reserve_valid_q && !reserve_valid;
+    assign protect_released = protect_valid_q && !protect_valid;
+    assign protected_row_closed = pre_here && charged_pre_here && protect_valid
+        && protect_valid_history_q[2];
+
+    assign reserve_started[b] = reserve_valid && !reserve_valid_q;
+    assign reserved_act_issued[b] = act_here && act_owner && reserve_valid;
+    assign protect_started[b] = protect_valid && !protect_valid_q;
+    assign reserve_freed[b] = (reserve_released && $onehot(reserve_cause_q)) ? reserve_cause_q : '0;
+    assign protect_freed[b] = (protect_released && $onehot(protect_cause_q)) ? protect_cause_q : '0;
+    assign protect_owner_column[b] = protect_freed[b].column && col_owner_q;
+    assign pre_forced[b] = protected_row_closed && force_write_history_q[2]
+        && !cap_reached_history_q[2];
+    assign pre_all_protected[b] = protected_row_closed && protect_yield_history_q[2]
+        && !force_write_history_q[2] && !cap_reached_history_q[2];
+    assign pre_hit_cap[b] = protected_row_closed && cap_reached_history_q[2]
+        && !protect_yield_history_q[2];
 
     a_grant_reserve_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -485,7 +582,66 @@ module qdc_scheduler_checker
         |-> protect_may_close_history_q[2]);
   end
 
-  // COVERAGE
+  // GRANT COVERAGE
+  qdc_reserve_cause_t reserve_freed_any;
+  qdc_protect_cause_t protect_freed_any;
+
+  always_comb begin
+    reserve_freed_any = '0;
+    protect_freed_any = '0;
+    for (int b = 0; b < NUM_BANK; b++) begin
+      reserve_freed_any |= reserve_freed[b];
+      protect_freed_any |= protect_freed[b];
+    end
+  end
+
+  c_grant_reserve_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |reserve_started);
+  c_grant_reserved_act :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |reserved_act_issued);
+  c_grant_protect_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |protect_started);
+  c_grant_protect_column :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |protect_owner_column);
+
+  c_grant_reserve_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.left);
+  c_grant_reserve_capped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.capped);
+  c_grant_reserve_act_limited :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      reserve_freed_any.act_limited);
+  c_grant_reserve_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.blocked);
+  c_grant_reserve_read_mode :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.read_mode);
+  c_grant_reserve_lapse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.lapse);
+
+  c_grant_protect_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.left);
+  c_grant_protect_capped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.capped);
+  c_grant_protect_blocked :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.blocked);
+  c_grant_protect_read_mode :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.read_mode);
+  c_grant_protect_lapse :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.lapse);
+
+  c_grant_pre_forced :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |pre_forced);
+  c_grant_pre_all_protected :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |pre_all_protected);
+  c_grant_pre_hit_cap :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |pre_hit_cap);
+
+  // A priority cycle that put a plain ACT candidate aside
+  c_grant_reserved_first :
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      reserved_act_ready_i && (|rq_act_plain_i || |wq_act_plain_i));
+
+  // PICK COVERAGE
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && col.write);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) col.valid && col.ap);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
