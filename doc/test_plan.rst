@@ -117,6 +117,9 @@ test_rowmiss: ``test_rowmiss_refresh_on_reserved_bank``                 RM-6, sa
 test_rowmiss: ``test_rowmiss_rfm_on_reserved_bank``                     RM-6, RFMs due on reserved banks
 test_rowmiss: ``test_rowmiss_urgent_wants_reserved_bank``               RM-9, an urgent partition beside another's reservation
 test_rowmiss: ``test_rowmiss_hit_cap_meets_kept_row``                   RM-8, HIT_CAP 1 with dropped picks beside kept rows
+test_rowmiss: ``test_rowmiss_locked_write_closes_read_row``             forced write mode while a read's row waits for its RD, the locked write's PRE closes the row
+test_rowmiss: ``test_rowmiss_writes_all_on_protected_bank``             a write batch whose writes all miss on a protected bank, a write's PRE closes the read's row
+test_rowmiss: ``test_rowmiss_reservation_lapses``                       phy_ready low for 80 cycles after a read's PRE, the reservation lapses and the read completes
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches

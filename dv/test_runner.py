@@ -159,6 +159,9 @@ TESTS = {
         "test_rowmiss_rfm_on_reserved_bank",
         "test_rowmiss_urgent_wants_reserved_bank",
         "test_rowmiss_hit_cap_meets_kept_row",
+        "test_rowmiss_locked_write_closes_read_row",
+        "test_rowmiss_writes_all_on_protected_bank",
+        "test_rowmiss_reservation_lapses",
     ],
 }
 

@@ -708,3 +708,135 @@ async def test_rowmiss_hit_cap_meets_kept_row(dut):
     # A PRE may close a protected row once the bank's streak has reached HIT_CAP, and a dropped pick counts, so only
     # the reservation is checked
     conflict_checks(env, banks, first, least_forced=20, protections=False)
+
+
+# DIRECTED GRANT CASES
+# A tRCD of 240 clocks (30 cycles) keeps a read's RD back long enough for the testbench to act between its ACT and
+# its RD.
+
+LONG_RCD = 240
+DIRECTED_CASES = 3
+
+
+async def command_seen(env, bank, first_cycle, match, limit, what):
+    """The first command to the bank from first_cycle on that match() accepts, under a cycle watchdog."""
+    for _ in range(limit):
+        found = [c for c in bank_trace(env, bank, first_cycle) if match(c)]
+        if found:
+            return found[0]
+        await env.cycles(1)
+    raise AssertionError(f"{what} not seen within {limit} cycles (cycle {env.cycle})")
+
+
+def closed_before_rd(env, bank, act):
+    """The row opened by act was precharged before any column command, within the protection's 48 cycles."""
+    after = [c for c in bank_trace(env, bank, act.cycle) if c.clock > act.clock]
+    return bool(after) and after[0].code == CMD_PRE and after[0].cycle - act.cycle < GRANT_CYCLES
+
+
+@cocotb.test()
+async def test_rowmiss_locked_write_closes_read_row(dut):
+    # A full write's WR is dropped by phy_ready low, and a read of another row of the bank then turns the scheduler
+    # to reads, so the write stays locked with its WR unsent. The read's PRE and ACT go, and a partial write of the
+    # same line with a read behind it forces write mode. The locked write's PRE may then close the read's row.
+    config = Config(timing=Timing(t_refi=QUIET_REFI, t_rcd=LONG_RCD), idle_timeout=255)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 1100)
+    bank = (0, 6, 1)
+    first = env.cycle
+    closed = 0
+    for index in range(DIRECTED_CASES):
+        write_row = 0x30 + 2 * index
+        read_row = write_row + 1
+        line = config.encode(*bank, write_row, 7)
+        mark = env.cycle
+        locked = env.write(line_addr(line), rng.randbytes(64), wid=0x10)
+        act = await command_seen(env, bank, mark, lambda c: c.code == CMD_ACT and c.row == write_row, 400,
+                                 "ACT of the full write")
+
+        # phy_ready stays low from before the WR can go until the read has turned the scheduler
+        env.phy_ready_low.update(range(env.cycle, act.cycle + 60))
+        while env.cycle < act.cycle + 45:
+            await env.cycles(1)
+        read = env.read(line_addr(config.encode(*bank, read_row, 9)), rid=0x11)
+        read_act = await command_seen(env, bank, act.cycle, lambda c: c.code == CMD_ACT and c.row == read_row, 400,
+                                      "ACT of the read")
+        unsent = not [c for c in bank_trace(env, bank, act.cycle) if c.code == CMD_WR]
+
+        partial = env.write(line_addr(line), rng.randbytes(64), strb=rng.randrange(1, STRB_ALL), wid=0x12)
+        while not hasattr(partial, "accept_cycle"):
+            await env.cycles(1)
+        dependent = env.read(line_addr(line), rid=0x13)
+        await env.wait([locked, read, partial, dependent], limit=WATCHDOG_CYCLES)
+        kept = not closed_before_rd(env, bank, read_act)
+        closed += unsent and not kept
+        cocotb.log.info("case %d: full write's WR %s at the read's ACT, read row %s", index,
+                        "unsent" if unsent else "sent", "kept" if kept else "closed before its RD")
+    await finish(env)
+    log_run(env, "locked write closes a read row", first)
+    assert closed == DIRECTED_CASES, f"only {closed} of {DIRECTED_CASES} read rows closed under forced write mode"
+
+
+@cocotb.test()
+async def test_rowmiss_writes_all_on_protected_bank(dut):
+    # WM_HIGH 2 and WM_LOW 1. A read of another bank gives the read phase its RD, so two writes end the phase. Both
+    # go to another row of the bank that a read has just opened, so every queued write is a row miss on a protected
+    # bank and a write's PRE may close the read's row without forced write mode.
+    config = Config(timing=Timing(t_refi=QUIET_REFI, t_rcd=LONG_RCD), wm_high=2, wm_low=1, min_wr_batch=1,
+                    idle_timeout=255)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 1200)
+    bank = (1, 5, 3)
+    other = (1, 0, 0)
+    first = env.cycle
+    closed = 0
+    written_lines = []
+    for index in range(DIRECTED_CASES):
+        read_row = 0x50 + 2 * index
+        write_row = read_row + 1
+        await env.wait([env.read(line_addr(config.encode(*other, 0x10, index)), rid=0x20)], limit=WATCHDOG_CYCLES)
+        mark = env.cycle
+        read = env.read(line_addr(config.encode(*bank, read_row, 4)), rid=0x21)
+        read_act = await command_seen(env, bank, mark, lambda c: c.code == CMD_ACT and c.row == read_row, 400,
+                                      "ACT of the read")
+        lines = [config.encode(*bank, write_row, col) for col in (1, 2)]
+        writes = [env.write(line_addr(line), rng.randbytes(64), wid=0x22 + col) for col, line in enumerate(lines)]
+        written_lines += lines
+        await env.wait([read] + writes, limit=WATCHDOG_CYCLES)
+
+        # Both WRs go before the next case, so that its read phase starts with the other bank's RD
+        for column in (0x10, 0x20):
+            await command_seen(env, bank, mark, lambda c, col=column: c.code == CMD_WR and c.row == write_row
+                               and c.col == col, WATCHDOG_CYCLES, "WR of a write")
+        kept = not closed_before_rd(env, bank, read_act)
+        closed += not kept
+        cocotb.log.info("case %d: read row %s", index, "kept" if kept else "closed before its RD")
+    await finish(env)
+    log_run(env, "writes all on a protected bank", first)
+    assert closed == DIRECTED_CASES, f"only {closed} of {DIRECTED_CASES} read rows closed by the write batch"
+    await read_back(env, written_lines)
+
+
+@cocotb.test()
+async def test_rowmiss_reservation_lapses(dut):
+    # phy_ready goes low for 80 cycles right after a read's PRE, so the reserved ACT cannot issue and no other
+    # release applies. The reservation lapses 48 to 64 cycles after the PRE, which the ports do not show and the
+    # scheduler checker checks. The read must still complete.
+    config = Config(timing=Timing(t_refi=QUIET_REFI), idle_timeout=255)
+    env = await start(dut, config)
+    bank = (0, 1, 2)
+    first = env.cycle
+    for index in range(DIRECTED_CASES):
+        old_row = 0x70 + 2 * index
+        new_row = old_row + 1
+        await env.wait([env.read(line_addr(config.encode(*bank, old_row, 3)), rid=0x30)], limit=WATCHDOG_CYCLES)
+        mark = env.cycle
+        read = env.read(line_addr(config.encode(*bank, new_row, 6)), rid=0x31)
+        pre = await command_seen(env, bank, mark, lambda c: c.code == CMD_PRE, 400, "PRE of the read")
+        env.phy_ready_low.update(range(env.cycle, pre.cycle + 80))
+        await env.wait([read], limit=WATCHDOG_CYCLES)
+        act = [c for c in bank_trace(env, bank, pre.cycle) if c.code == CMD_ACT][0]
+        cocotb.log.info("case %d: PRE in cycle %d, ACT in cycle %d", index, pre.cycle, act.cycle)
+        assert act.row == new_row and act.cycle - pre.cycle >= 80, f"ACT {act} came before phy_ready rose"
+    await finish(env)
+    log_run(env, "reservation lapses", first)
