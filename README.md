@@ -248,10 +248,17 @@ fails the target. `make coverage-report` reports an earlier run.
 |---|---|---|
 | RTL lines, after waivers | 90% | 99.7% (3,532 of 3,541) |
 | RTL branches, after waivers | 90% | 99.3% (1,010 of 1,017) |
-| cover properties of the checkers | every one | 34 of 34 |
-| test-plan entries run | every one | 89 of 89 |
+| cover properties of the checkers | every one | 34 of 34, before the 19 of the row-miss grant were added |
+| test-plan entries run | every one | 89 of 89, before 3 entries were added |
 
-The figures come from the `make coverage` step of the `.ci/run` of this release. The remaining holes are the
+The figures come from the `make coverage` step of the `.ci/run` of this release. The scheduler checker's 19 cover
+properties of the row-miss grant and three directed row-miss tests were added after that run, so the new total of 53
+cover properties and 92 test-plan entries has not been measured by `make coverage`. We ran only the 21 top-level
+tests that should reach the new covers, with `QDC_COVERAGE=1` and without the unit benches: the fifteen
+`test_rowmiss_*` tests, `test_forced_write_mode`, `test_hit_streak_cap`, `test_hit_streak_cap_urgent`,
+`test_write_batches`, `test_random_mix` and `test_enable_cleared_under_traffic`. `scripts/coverage.py` needs every
+unit build, so its cover count was applied to the merged files of these tests alone, and every one of the 19 was
+reached. That run says nothing about the other 34 properties, of which it reached 19. The remaining holes are the
 ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the accounting unit's
 upper virtual-time clamp, the saturation of the accounting sums and the refresh owed counts, two ACTs to one rank in
 one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
@@ -410,8 +417,12 @@ Design:
 - The floor's row-miss urgency of the accounting unit (a PRE charged below the floor keeps its partition urgent until
   the bank's ACT) was built before the row-miss grant. Whether `test_floor` still needs it with the grant has not
   been measured.
-- The grant logic of the scheduler has no cover property, and its release causes and bound are checked by the
-  scheduler checker's assertions only.
+- The grant's cover properties count a release only when one cause alone ended it. The cap alone ended one
+  reservation and one protection in the run described under Coverage, both in `test_rowmiss_capped_reserver`, so a
+  small change of that test's traffic can lose them. `test_rowmiss_forced_write_*` and
+  `test_rowmiss_write_batch_keeps_read_row` never let a PRE close a protected row there, so only the directed
+  `test_rowmiss_locked_write_closes_read_row` and `test_rowmiss_writes_all_on_protected_bank` reach the forced
+  write mode and all-protected exceptions.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
   earlier in the order. An exact rule needs a bank by partition hit summary per queue, estimated at 40,000 to 60,000
   cells each.
