@@ -191,6 +191,8 @@ The timing checker holds 64 bank machines, two rank timers and the data-bus stat
 resources, resolves the lanes in the order maintenance, column, row 1, row 2 over an 8-bit command-bus mask, applies
 the rules between commands of one cycle and drops a pick whose slot would pass 7. Counters are in DRAM clocks
 relative to the start of the next cycle, so a command at slot s with constraint t loads max(counter - 8, s + t - 8).
+``phy_ready`` arrives late in the cycle and drops every lane alike, so the lanes are resolved without it and it
+gates the chosen slots last, just before the bank machines, the timers and the S3 flops.
 
 Refresh and row hammer
 ----------------------
