@@ -3,10 +3,11 @@ import random
 
 import cocotb
 
-from qdc_tb.env import Config
-from test_top import random_traffic, read_back, start
+from qdc_tb.env import Config, TopEnv
+from test_top import random_traffic, read_back
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
+COMMAND_LOG = os.environ.get("QDC_COMMAND_LOG")  # file for the counts and every command issued
 
 # The write watermarks of the full-size tests exceed the 15 host entries of the reduced write queue, and the
 # register file refuses them.
@@ -15,7 +16,10 @@ REDUCED = Config(wm_high=12, wm_low=4, min_wr_batch=4)
 
 @cocotb.test()
 async def test_random_mix_reduced(dut):
-    env = await start(dut, REDUCED)
+    env = TopEnv(dut, REDUCED, SEED)
+    env.command_log = []
+    await env.start()
+    await env.bring_up()
     rng = random.Random(SEED + 10)
     env.set_backpressure(r_ready_percent=70, b_ready_percent=60)
     hot = [env.config.encode(rng.randrange(2), rng.randrange(8), rng.randrange(4), rng.randrange(4), rng.randrange(4))
@@ -25,5 +29,11 @@ async def test_random_mix_reduced(dut):
     await env.drain()
     env.set_backpressure()
     await read_back(env, sorted(set(hot + spread)))
-    cocotb.log.info("random mix: %d reads, %d writes, %d bursts", env.tlm.completed_reads, env.tlm.completed_writes,
-                    len(env.device.column_cycles))
+
+    summary = (f"random mix: {env.tlm.completed_reads} reads, {env.tlm.completed_writes} writes, "
+               f"{len(env.device.column_cycles)} bursts, last cycle {env.cycle}")
+    cocotb.log.info(summary)
+    if COMMAND_LOG:
+        with open(COMMAND_LOG, "w") as handle:
+            handle.write(summary + "\n")
+            handle.writelines(f"{command}\n" for command in env.command_log)

@@ -243,6 +243,7 @@ class TopEnv:
         self.promised_accepts = 0  # requests the mesh or the queue driver presented on a set ready bit
         self.r_beats = []  # (cycle, rresp)
         self.command_cycles = []
+        self.command_log = None  # every command issued, when a list
         self.accepted = []  # requests in handshake order, for the partition model
         self.streams = None  # per-partition request streams of the partition mesh
         self.queue_driven = {False: None, True: None}  # request shown by the queue driver, by channel
@@ -685,6 +686,8 @@ class TopEnv:
             if valid:
                 commands = self._commands(valid, sampled)
                 self.command_cycles.append(sampled)
+                if self.command_log is not None:
+                    self.command_log.extend(commands)
             wrdata = None
             if value_of(h.phy_wrdata_valid):
                 wrdata = (value_of(h.phy_wrdata_slot), value_of(h.phy_wrdata))
