@@ -129,7 +129,8 @@ $(GATE_NETLIST): $(wildcard rtl/*.sv rtl/asap7/*.sv) syn/config.mk
 
 gate-synth: $(GATE_NETLIST)
 
-gate: $(GATE_NETLIST)
+# A netlist named by QDC_GATE_NETLIST is simulated as it is, with no synthesis first.
+gate: $(if $(QDC_GATE_NETLIST),,$(GATE_NETLIST))
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/gate/test_gate.py
 
 clean:
