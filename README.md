@@ -357,15 +357,37 @@ queue (14,356 cells, +1,081 ps after global route with 977 slew violations) and 
 cells, +1,516 ps at clock-tree synthesis) were stopped before detailed routing, and the write queue stopped in
 placement.
 
-`make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents) and
-runs `test_random_mix` with the scoreboard on the reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7
-cell models read from the flow's platform), and a reset test that fails on any X or Z on a valid, ready, PREADY,
-PSLVERR or irq output in the 200 cycles after a reset from X. RLAST, RID, RRESP, BID and BRESP are checked only
-while their valid is high, as they are payload. On the reduced top level of the start of this release (462,360
-cells, synthesized in 1 hour 41 minutes) all three pass: the netlist test ran 748 reads, 364 writes and 1,159 bursts
-in 31 minutes of simulation, and the reset test saw every control output known. The netlist left bring-up about
-1,560 ns earlier than the RTL and issued 1,159 bursts against 1,170, with the same reads and writes, and the cause
-of that difference has not been found. The netlist of the final RTL of this release has not been simulated.
+`make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents), or
+takes the netlist that `QDC_GATE_NETLIST` names, and runs `test_random_mix_reduced` with the scoreboard on the
+reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7 cell models read from the flow's platform). A reset
+test on the netlist fails on any X or Z on a valid, ready, PREADY, PSLVERR or irq output in the 200 cycles after a
+reset from X. RLAST, RID, RRESP, BID and BRESP are checked only while their valid is high, as they are payload. The
+RTL runs from two random initial states. Every flop that steers the controller is reset, so `test_rtl_initial_state`
+requires both RTL runs to issue the same commands at the PHY in the same cycles, and `test_netlist_matches_rtl`
+requires the same of the netlist.
+
+| run | RTL | reads | writes | bursts | last cycle | simulation time | result |
+|---|---|---|---|---|---|---|---|
+| reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 7 s each | pass, same commands |
+| netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
+| reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
+
+The netlist of the start of this release was synthesized in 1 hour 41 minutes, and the reset test passed on it with
+every control output known. The netlist of this release has not been simulated, so `test_netlist_matches_rtl` has
+never run. A compile of the older netlist ran out of memory in elaboration when capped at 2.9 GB, and a 50,000-cell
+netlist of the same cells takes 9.6 KB per cell instance, so Icarus needs about 4.5 GB for a netlist of this size.
+
+The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
+count. The unused nibbles of the write queue's progress count were not held at zero in the reduced build, so the
+count of writes that can make progress, and with it the start of write batches, followed the initial state. We ran
+the RTL half of `make gate` on a scratch checkout of the start of this release from nine initial states (seven
+random, all zeros and all ones). Every run had the same 748 reads and 364 writes and ended bring-up in the same
+cycle, but the runs issued 1,158 to 1,176 bursts and their last command fell between cycles 3,485 and 4,285. The
+first difference is in cycle 523, where one initial state starts a write batch and another keeps reading. Because
+bring-up does not move, the 1,560 ns by which the netlist was recorded as earlier were most likely measured at the
+end of its run. The same checkout with the unused nibbles held at zero, as in this release, gave the same commands
+in every cycle from four initial states (1,158 bursts). The old netlist was not simulated again, so its 1,159
+bursts have not been traced to a particular value of those nibbles.
 
 ## Known issues
 
@@ -392,8 +414,10 @@ Targets:
   and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
   to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
   accounting unit are too large for one run even at the reduced sizes.
-- The gate-level tests passed on the netlist of the reduced top level at the start of this release. The netlist of
-  the final RTL has not been built or simulated.
+- The netlist of this release has not been simulated at gate level, so `test_netlist_matches_rtl` has never run.
+  Icarus needs about 4.5 GB to compile it. The gate-level tests last passed on the netlist of the start of this
+  release, whose 1,159 bursts against its RTL's 1,170 came from a progress count that followed the initial state
+  in the reduced build, since fixed.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
   scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
   batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
