@@ -296,7 +296,7 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
-| `qdc_read_queue` | two releases back, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
+| `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
 | `qdc_write_queue` | two releases back, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
 | `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
 | `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
