@@ -297,7 +297,7 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
 | `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
-| `qdc_write_queue` | two releases back, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
+| `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
 | `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
 | `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
 | `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
