@@ -298,7 +298,7 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
 | `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
 | `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
-| `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
+| `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
 | `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
 | `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
 | `qdc_ecc_dec` | two releases back | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
@@ -314,8 +314,9 @@ gates of the timing checker. One OR3 cell there drives 438 loads across the boun
 no buffer, at a slew of 3.1 ns, and that net and the inverter after it take about 2.2 ns of the 4.3 ns path. In
 this run the bank machines stay modules of their own, and synthesis puts no buffer across a kept boundary. Placement
 would buffer such a fan-out, but no run after placement has shown that the path then meets. The whole design of the
-previous release met 325 MHz with +617 ps (S2 at depth 41). The unit rows of the queues, timing checker, front end
-and register file predate their last changes.
+previous release met 325 MHz with +617 ps (S2 at depth 41). The timing checker's unit run on this release, in which
+`phy_ready` gates the chosen slots at the end of S2 and the bank machines are flattened into the checker, meets
+with +495 ps and took 64 minutes. A `report_checks` from `phy_ready_i` on its netlist gives +1,346 ps at depth 23.
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
@@ -323,6 +324,7 @@ and register file predate their last changes.
 | S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | S1a, whole design | `make synth` | +1,226 | 38 | |
 | S1b, whole design | `make synth` | +656 | 50 | `sched_row_pick_o` to `sched_row_pick_o` |
+| S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
 | S2 issue loop and bank state, whole design | `make synth` | -952 | 27 | `phy_ready` to `tc_bank_state_o` |
 | row hits, read queue, whole design | `make synth` | +2,126 | 20 | |
 | row hits, write queue, whole design | `make synth` | +1,688 | 28 | |
