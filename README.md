@@ -299,7 +299,7 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
 | `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
 | `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
-| `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
+| `qdc_refresh` | this release | 29,265 | 0 | +1,449 | 21 | `cfg_i` to `ref_sched_block_o` |
 | `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
 | `qdc_ecc_dec` | two releases back | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
 | `qdc_axi_frontend` | this release | 57,001 | 8 | +547 | 2 | `cfg_i` to `rd_part_ready_o`, port to port |
