@@ -306,7 +306,7 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_rh_tracker` | two releases back | 18,081 | 16 | +1,707 | 13 | |
 | `qdc_scrub` | previous release | 1,150 | 0 | +1,838 | 1 | `phy_fatal_i` to `scrub_rq_valid_o` |
 | `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
-| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | previous release | 8,626 | 0 | +1,957 | 24 | `apb_regs_addr_o` to `part_staged_q`, across the crossing |
+| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | this release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
 
 The whole design (`make synth`, 2 hours 38 minutes on a shared machine, 119,985 square microns) fails 325 MHz at the
 slow corner by 1,255 ps. The worst path starts at the `phy_ready` port, which arrives at 615 ps, and runs through 16
