@@ -300,12 +300,12 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
 | `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
 | `qdc_refresh` | this release | 29,265 | 0 | +1,449 | 21 | `cfg_i` to `ref_sched_block_o` |
-| `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| `qdc_ecc_dec` | two releases back | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
 | `qdc_axi_frontend` | this release | 57,001 | 8 | +547 | 2 | `cfg_i` to `rd_part_ready_o`, port to port |
 | `qdc_rh_tracker` | this release | 17,571 | 16 | +1,482 | 16 | `tc_issue_i` to `u_table/rfm_pending_o` |
 | `qdc_scrub` | this release | 1,133 | 0 | +1,791 | 2 | `phy_fatal_i` to `scrub_rq_valid_o` |
-| `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
+| `qdc_rd_latency` | this release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
 | `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | this release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
 
 The whole design (`make synth`, 2 hours 38 minutes on a shared machine, 119,985 square microns) fails 325 MHz at the
