@@ -385,8 +385,10 @@ Targets:
   section. The fix, flattening the bank machines into the timing checker again or buffering that fan-out in the RTL,
   has not been run. The row-miss grant, the floor's row-miss urgency and the counter preset have not been
   synthesized as part of the whole design.
-- The queues, timing checker, refresh unit, front end and register file have no synthesis figure on their current
-  RTL (the table names the RTL of each row).
+- The whole design and the stage rows marked "whole design" have no synthesis figure on the current RTL. Their run
+  predates the row-miss grant, the floor's row-miss urgency, the counter preset and the gating of the chosen slots
+  by `phy_ready`, and it kept the bank machines as modules. `qdc_perf_counters` changed with the counter preset and
+  has no unit row. Every unit row of the synthesis table is from this release's RTL.
 - Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
