@@ -303,17 +303,17 @@ this release" names the RTL before the row-miss grant, the floor's row-miss urge
 | `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
-| `qdc_read_queue` | two releases back, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
-| `qdc_write_queue` | two releases back, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
-| `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
-| `qdc_refresh` | two releases back | 18,094 | 0 | +1,645 | 16 | `cfg_i` to `last_unit_q` |
-| `qdc_ecc_enc` | two releases back | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| `qdc_ecc_dec` | two releases back | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
-| `qdc_axi_frontend` | two releases back | 50,005 | 8 | +1,124 | 18 | |
-| `qdc_rh_tracker` | two releases back | 18,081 | 16 | +1,707 | 13 | |
-| `qdc_scrub` | previous release | 1,150 | 0 | +1,838 | 1 | `phy_fatal_i` to `scrub_rq_valid_o` |
-| `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
-| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | previous release | 8,626 | 0 | +1,957 | 24 | `apb_regs_addr_o` to `part_staged_q`, across the crossing |
+| `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
+| `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
+| `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
+| `qdc_refresh` | this release | 29,265 | 0 | +1,449 | 21 | `cfg_i` to `ref_sched_block_o` |
+| `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_axi_frontend` | this release | 57,001 | 8 | +547 | 2 | `cfg_i` to `rd_part_ready_o`, port to port |
+| `qdc_rh_tracker` | this release | 17,571 | 16 | +1,482 | 16 | `tc_issue_i` to `u_table/rfm_pending_o` |
+| `qdc_scrub` | this release | 1,133 | 0 | +1,791 | 2 | `phy_fatal_i` to `scrub_rq_valid_o` |
+| `qdc_rd_latency` | this release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
+| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | this release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
 
 The whole design (`make synth`, 2 hours 38 minutes on a shared machine, 119,985 square microns) fails 325 MHz at the
 slow corner by 1,255 ps. The worst path starts at the `phy_ready` port, which arrives at 615 ps, and runs through 16
@@ -321,8 +321,9 @@ gates of the timing checker. One OR3 cell there drives 438 loads across the boun
 no buffer, at a slew of 3.1 ns, and that net and the inverter after it take about 2.2 ns of the 4.3 ns path. In
 this run the bank machines stay modules of their own, and synthesis puts no buffer across a kept boundary. Placement
 would buffer such a fan-out, but no run after placement has shown that the path then meets. The whole design of the
-previous release met 325 MHz with +617 ps (S2 at depth 41). The unit rows of the queues, timing checker, front end
-and register file predate their last changes.
+previous release met 325 MHz with +617 ps (S2 at depth 41). The timing checker's unit run on this release, in which
+`phy_ready` gates the chosen slots at the end of S2 and the bank machines are flattened into the checker, meets
+with +495 ps and took 64 minutes. A `report_checks` from `phy_ready_i` on its netlist gives +1,346 ps at depth 23.
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
@@ -330,6 +331,7 @@ and register file predate their last changes.
 | S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | S1a, whole design | `make synth` | +1,226 | 38 | |
 | S1b, whole design | `make synth` | +656 | 50 | `sched_row_pick_o` to `sched_row_pick_o` |
+| S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
 | S2 issue loop and bank state, whole design | `make synth` | -952 | 27 | `phy_ready` to `tc_bank_state_o` |
 | row hits, read queue, whole design | `make synth` | +2,126 | 20 | |
 | row hits, write queue, whole design | `make synth` | +1,688 | 28 | |
@@ -412,8 +414,10 @@ Targets:
   section. The fix, flattening the bank machines into the timing checker again or buffering that fan-out in the RTL,
   has not been run. The row-miss grant, the floor's row-miss urgency and the counter preset have not been
   synthesized as part of the whole design.
-- The queues, timing checker, refresh unit, front end and register file have no synthesis figure on their current
-  RTL (the table names the RTL of each row).
+- The whole design and the stage rows marked "whole design" have no synthesis figure on the current RTL. Their run
+  predates the row-miss grant, the floor's row-miss urgency, the counter preset and the gating of the chosen slots
+  by `phy_ready`, and it kept the bank machines as modules. `qdc_perf_counters` changed with the counter preset and
+  has no unit row. Every unit row of the synthesis table is from this release's RTL.
 - Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
