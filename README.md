@@ -348,9 +348,10 @@ on every port, and `make pnr-summary` prints each run's cells, macros, area, wor
 corner, routed nets and DRC count. It fails on a missing report or section, an unparsed line, an unrouted net, a
 DRC violation or negative slack. A run must stay near 40,000 cells, so the runs use the reduced sizes that
 `QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). The
-full sizes stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker (93,680) and
-the accounting unit (65,798) do not shrink with the queue depths, so `make pnr` lays out the scheduler's select,
-pick and bank units and the timing checker's bank machines and rank and bus timers instead. `qdc_sched_pick` has no
+full sizes stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker and the
+accounting unit do not shrink with the queue depths (103,568 and 80,687 cells at full size in `make synth
+TOP=qdc_timing_checker` and `make synth TOP=qdc_part_acct`), so `make pnr` lays out the scheduler's select, pick
+and bank units and the timing checker's bank machines and rank and bus timers instead. `qdc_sched_pick` has no
 clock port, so it is timed from port to port against a virtual clock with the same port delays.
 
 | run | RTL | cells | macros | area (um^2) | setup WC / BC (ps) | hold WC / BC (ps) | nets routed | DRC | run time |
@@ -418,9 +419,10 @@ Targets:
   predates the row-miss grant, the floor's row-miss urgency, the counter preset and the gating of the chosen slots
   by `phy_ready`, and it kept the bank machines as modules. `qdc_perf_counters` changed with the counter preset and
   has no unit row. Every unit row of the synthesis table is from this release's RTL.
-- Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
-  50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
-  and every synthesis figure is before placement.
+- Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S2 44 in the
+  timing checker, S1b 44 in the scheduler and 50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36,
+  the write queue 28 to 30), fanout buffers included, and every synthesis figure is before placement. The timing
+  checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank machines flattened into it.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer and the bus timer. The read
   and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
   to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
