@@ -89,15 +89,13 @@ SR-1   A read waiting on a partial write's fill hangs, because high     Fills ar
        write mode.                                                      predecessor forces write mode.                       ``test_partial_write_fill_merge``
 SR-2   A fill returning after the entry's mask became all ones high     The WR waits for the outstanding fill; a fill that   ordering model case M1-4; queue:
        poisons acknowledged data, or lands in a reused entry.           returns to a full entry is discarded with its error. ``test_fill_outstanding_holds_wr``
-SR-3   A partition that cannot reach its floor ends every      medium   A batch entered at WM_HIGH sends at least            top: ``test_min_write_batch`` (fails,
-       write batch, so no tenant's writes drain.                        MIN_WR_BATCH WRs before an urgent read ends it.      README known issues),
-                                                                                                                             ``test_floor_reads_beside_write_stream``
+SR-3   A partition that cannot reach its floor ends every      medium   A batch entered at WM_HIGH sends at least            top: ``test_min_write_batch``,
+       write batch, so no tenant's writes drain.                        MIN_WR_BATCH WRs before an urgent read ends it.      ``test_floor_reads_beside_write_stream``
 SR-4   Two same-ID reads of one line see it go back in time.   high     A WR waits for every older read of its line that has ordering model cases M1-2, M1-3, M2-1;
                                                                         not sent its RD; waiting reads of one entry forward  queue: ``test_wr_waits_for_older_reads``,
                                                                         oldest first.                                        ``test_forwards_oldest_first``
 SR-5   The hit-streak cap allows a PRE but hits keep winning   high     At the cap the bank's column candidates are removed  top: ``test_hit_streak_cap``,
-       the column pick, so the PRE never fits.                          until its PRE has been sent.                         ``test_hit_streak_cap_urgent`` (fails,
-                                                                                                                             README known issues)
+       the column pick, so the PRE never fits.                          until its PRE has been sent.                         ``test_hit_streak_cap_urgent``
 SR-6   Virtual times of backlogged partitions drift apart      high     Each backlogged partition's virtual time is held     accounting checker assertion on the clamp;
        until the modular compare inverts.                               within a fixed distance of a common virtual time.    unit: ``dv/unit/acct`` wrap cases
 ====== ======================================================= ======== ==================================================== ==========================================
