@@ -4,7 +4,7 @@ import sys
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
-sys.path[:0] = [str(HERE), str(HERE.parent)]
+sys.path[:0] = [str(HERE), str(HERE.parent), str(HERE.parents[1])]
 
 from tracker_model import TABLE_ENTRIES, SpaceSavingTable, TrackerModel, set_banks  # noqa: E402
 from unit_bench import RTL, UnitBench, checkers, known_issue_test, passing_filter, require  # noqa: E402

@@ -5,19 +5,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from qdc_tb.device_model import (CMD_ACT, CMD_PRE, CMD_PREAB, CMD_PRESB, CMD_RD, CMD_REFAB, CMD_REFSB, CMD_RFMAB,
+                                 CMD_RFMSB, CMD_WR)
 from tracker_model import NUM_BA, NUM_BANK, NUM_BG, NUM_RANK, TrackerModel, bank_index, rank_banks, set_banks
 
 NUM_LANE = 4
-CMD_ACT = 1
-CMD_RD = 2
-CMD_WR = 3
-CMD_PRE = 4
-CMD_PREAB = 5
-CMD_PRESB = 6
-CMD_REFAB = 7
-CMD_REFSB = 8
-CMD_RFMAB = 9
-CMD_RFMSB = 10
 
 # ACT of one bank no more often than every tRC, 126 DRAM clocks at the reset timing
 TRC_CYCLES = 16
