@@ -22,7 +22,7 @@ export SYNTH_HDL_FRONTEND = slang
 # sharing is skipped because it ran for over fifteen minutes on the whole
 # design without finishing.
 export SYNTH_ARGS = -noabc -nofsm -noshare
-# Modules above about 1,000 gate equivalents keep their hierarchy, so ABC maps
+# Modules above about 1,500 gate equivalents keep their hierarchy, so ABC maps
 # each of them alone. ABC on the flattened controller ran for over two and a
 # half hours without finishing. With the hierarchy kept, the flow's first coarse pass still runs
 # FSM extraction and sharing, one module at a time, and that pass finishes in

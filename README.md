@@ -292,11 +292,12 @@ level's. The `make mutants` step of this release's `.ci/run` gave 39 killed, 1 e
 
 Synthesis runs outside CI. `make synth TOP=<unit>` synthesizes one unit from the whole design's file list with the
 stock OpenROAD flow (settings in `syn/`) and times it at the ASAP7 slow corner against the 3,077 ps clock, data pins
-only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,000 gate
-equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
-inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the
-worst path, the report gives the worst path into the registers of each pipeline stage (`STAGE` lines). "Start of
-this release" names the RTL before the row-miss grant, the floor's row-miss urgency and the counter preset.
+only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`. Modules above about 1,500 gate
+equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. The bank
+machines fall below that size and are flattened into the timing checker. A unit's inputs arrive 615 ps (20% of the
+cycle) after the clock, about 560 ps later than a flop's output would. Besides the worst path, the report gives the
+worst path into the registers of each pipeline stage (`STAGE` lines). "Start of this release" names the RTL before
+the row-miss grant, the floor's row-miss urgency and the counter preset.
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
