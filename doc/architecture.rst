@@ -294,12 +294,6 @@ window-end pulse that applies staged configuration in the register file. The ord
   boundary, as are the ACT counts at each ACT-window boundary. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a
   registered product of the active PART_CFG and the window's length. It is not valid in a window's first cycle, so the
   capped bits are not set in that cycle.
-- A PRE charged while its partition was below its floor within the last 6 cycles arms a per-bank flag with the
-  partition and a 16-cycle count. While the flag is armed and the partition can be served, the partition stays
-  urgent, and the flag clears at the bank's next ACT or when the count runs out. The PRE's own charge would
-  otherwise lift the partition over its floor line and leave its ACT to the next urgent spell, while other
-  partitions take the closed bank. A PRE picked only because of the flag arms none, so no partition stays urgent
-  for good.
 - Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
   round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
   each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside

@@ -510,11 +510,6 @@ Within each class, partitions are served in proportion to WEIGHT (a weight of 0 
 per partition that advances by each charge times round(4096 / WEIGHT), and serve the smallest virtual time first,
 with ties going to the lower partition number.
 
-A row miss begun below the floor also keeps its partition urgent. When a PRE charged to p issues within 6 cycles
-after a cycle in which the floor comparison held for p, p stays urgent until the next ACT to that bank, for at most
-16 cycles, while it is backlogged and neither capped nor activation-limited. The PRE's own charge can otherwise lift
-p above its floor and leave the bank closed, and its ACT would wait for the next urgent spell.
-
 A partition is contending while it is neither capped nor activation-limited and has a request that waits for a DRAM
 command in the current direction of Scheduling: a read in read mode, a write in write mode, or a fill read in either.
 Requests that wait on an older request of their line have no DRAM command to wait for and do not count, and neither
