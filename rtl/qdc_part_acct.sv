@@ -254,16 +254,9 @@ module qdc_part_acct
   logic [ USAGE_W-1:0] usage100_q[NUM_PART];
   logic [ LIMIT_W-1:0] entitled_q[NUM_PART];
   logic [ LIMIT_W-1:0] limit_q   [NUM_PART];
-  logic [NUM_PART-1:0] below_floor_q;
-  logic [NUM_PART-1:0] opening_q;
-  logic [NUM_PART-1:0] urgent;
+  logic [NUM_PART-1:0] urgent_q;
   logic [NUM_PART-1:0] capped_q;
   logic [NUM_PART-1:0] act_limited_q;
-  logic [NUM_PART-1:0] servable;
-  logic [NUM_PART-1:0] opening;
-
-  assign servable = {NUM_PART{running_q}} & backlogged_q & ~capped_q & ~act_limited_q;
-  assign urgent   = below_floor_q | opening_q;
 
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_usage
     logic [USAGE_W:0] usage_sum;
@@ -276,12 +269,11 @@ module qdc_part_acct
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        usage100_q[p]    <= '0;
-        entitled_q[p]    <= '0;
-        limit_q[p]       <= '0;
-        below_floor_q[p] <= 1'b0;
-        opening_q[p]     <= 1'b0;
-        capped_q[p]      <= 1'b0;
+        usage100_q[p] <= '0;
+        entitled_q[p] <= '0;
+        limit_q[p]    <= '0;
+        urgent_q[p]   <= 1'b0;
+        capped_q[p]   <= 1'b0;
       end else begin
         if (window_end || !running_q) begin
           usage100_q[p] <= '0;
@@ -292,85 +284,11 @@ module qdc_part_acct
           entitled_q[p] <= entitled_q[p] + LIMIT_W'({part_cfg_i[p].floor_pct, 3'b000});
           capped_q[p]   <= capped_q[p] || over_limit;
         end
-        limit_q[p]       <= (LIMIT_W'(part_cfg_i[p].ceil_pct) * LIMIT_W'(acct_q.window_len)) << 3;
+        limit_q[p] <= (LIMIT_W'(part_cfg_i[p].ceil_pct) * LIMIT_W'(acct_q.window_len)) << 3;
         // A partition that cannot be served is never urgent, so it cannot cut write batches short.
-        below_floor_q[p] <= servable[p] && (usage100_q[p] < USAGE_W'(entitled_q[p]));
-        opening_q[p]     <= servable[p] && opening[p];
+        urgent_q[p] <= running_q && backlogged_q[p] && !capped_q[p] && !act_limited_q[p]
+            && (usage100_q[p] < USAGE_W'(entitled_q[p]));
       end
-    end
-  end
-
-  // ROW MISSES BEGUN BELOW THE FLOOR
-  // A PRE charged within PICK_AGE cycles of the floor rule holding keeps its partition urgent
-  // until the bank's next ACT. Otherwise the PRE's own charge can lift the partition over its
-  // floor, and the ACT waits for the next urgent spell while other partitions take the bank.
-  // A PRE picked in the extension alone starts none, so no partition stays urgent for good.
-  localparam int unsigned PICK_AGE = 6;  // the pick saw the floor bit 4 to 6 cycles before issue
-  localparam int unsigned PICK_AGE_W = $clog2(PICK_AGE + 1);
-  localparam int unsigned OPEN_WAIT = 16;  // longest wait for the ACT
-  localparam int unsigned OPEN_WAIT_W = $clog2(OPEN_WAIT + 1);
-
-  logic [ PICK_AGE_W-1:0] floor_age_q  [NUM_PART];  // cycles since the floor rule last held
-  logic [   NUM_BANK-1:0] open_valid_q;
-  logic [     PART_W-1:0] open_part_q  [NUM_BANK];
-  logic [OPEN_WAIT_W-1:0] open_wait_q  [NUM_BANK];
-  logic [   NUM_BANK-1:0] pre_start;
-  logic [     PART_W-1:0] pre_part     [NUM_BANK];
-  logic [   NUM_BANK-1:0] act_seen;
-
-  for (genvar p = 0; p < NUM_PART; p++) begin : gen_floor_age
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        floor_age_q[p] <= PICK_AGE_W'(PICK_AGE);
-      end else if (below_floor_q[p]) begin
-        floor_age_q[p] <= '0;
-      end else if (floor_age_q[p] != PICK_AGE_W'(PICK_AGE)) begin
-        floor_age_q[p] <= floor_age_q[p] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    pre_start = '0;
-    act_seen  = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
-      pre_part[b] = '0;
-    end
-    for (int lane = LANE_ROW0; lane <= LANE_ROW1; lane++) begin
-      logic [BANK_W-1:0] bank;
-      bank = {tc_issue_i[lane].rank, tc_issue_i[lane].bg, tc_issue_i[lane].ba};
-      if (tc_issue_i[lane].valid && (tc_issue_i[lane].cmd == CMD_ACT)) begin
-        act_seen[bank] = 1'b1;
-      end
-      if (lane_charged[lane] && !lane_act[lane]
-          && (floor_age_q[lane_part[lane]] < PICK_AGE_W'(PICK_AGE))) begin
-        pre_start[bank] = 1'b1;
-        pre_part[bank]  = lane_part[lane];
-      end
-    end
-  end
-
-  for (genvar b = 0; b < NUM_BANK; b++) begin : gen_open
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        open_valid_q[b] <= 1'b0;
-        open_part_q[b]  <= '0;
-        open_wait_q[b]  <= '0;
-      end else if (pre_start[b]) begin
-        open_valid_q[b] <= 1'b1;
-        open_part_q[b]  <= pre_part[b];
-        open_wait_q[b]  <= OPEN_WAIT_W'(OPEN_WAIT);
-      end else if (open_valid_q[b]) begin
-        open_valid_q[b] <= !act_seen[b] && (open_wait_q[b] != OPEN_WAIT_W'(1));
-        open_wait_q[b]  <= open_wait_q[b] - 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    opening = '0;
-    for (int b = 0; b < NUM_BANK; b++) begin
-      opening |= open_valid_q[b] ? (NUM_PART'(1) << open_part_q[b]) : '0;
     end
   end
 
@@ -477,7 +395,7 @@ module qdc_part_acct
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .vt_i            (vt_q),
-      .urgent_i        (urgent),
+      .urgent_i        (urgent_q),
       .vmin_member_i   (contending),
       .lag_i           (acct_q.lag),
       .order_o         (order),

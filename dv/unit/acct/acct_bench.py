@@ -18,8 +18,6 @@ OUTPUT_LATENCY = 6
 BOUNDARY_SLACK = 3
 ORDER_HISTORY = 8  # cycles over which the model's order of a pair must hold before the design's is checked
 ORDER_MARGIN_CYCLES = 16  # virtual-time gap, in cycles of the largest charge, that pipeline timing cannot close
-OPEN_WAIT = 16  # cycles a row miss begun below the floor keeps its partition urgent without an ACT
-PICK_AGE = 6  # cycles before its PRE in which the floor rule must have held
 
 
 @dataclass
@@ -292,14 +290,8 @@ class AcctBench:
         return latencies
 
     def check_urgent(self):
-        """Urgent matches the floor rule wherever the rule held steady over the output latency.
-
-        A sample in which a row miss begun below the floor may still keep the partition urgent is checked only
-        when the floor rule alone makes it urgent.
-        """
+        """Urgent matches the floor rule wherever the rule held steady over the output latency."""
         checked = 0
-        self._acts = self.row_commands(CMD_ACT)
-        self._pres = {part: self.row_commands(CMD_PRE, part, charged_only=True) for part in range(NUM_PART)}
         for sample in self.samples:
             cycle = sample.cycle
             if cycle <= self.init_cycle + OUTPUT_LATENCY:
@@ -312,8 +304,6 @@ class AcctBench:
                 rule = set()
                 for past in history:
                     rule |= self._floor_rule(part, past)
-                if False in rule and self._opening(part, cycle, history):
-                    rule.add(True)
                 if len(rule) == 1:
                     checked += 1
                     expected = rule.pop()
@@ -343,32 +333,6 @@ class AcctBench:
                     elapsed = past.cycle + elapsed_skew - first + 1
                     rule.add(is_urgent(usage, elapsed, past.backlogged[part], cfg, capped, act_limited))
         return rule
-
-    def row_commands(self, cmd, part=None, charged_only=False):
-        """Cycles of the row-lane commands driven, all to one bank in this bench."""
-        return [cycle for cycle, lane, issue in self.issue_log if lane in (1, 2) and issue.cmd == cmd
-                and (part is None or issue.part == part) and (issue.charged or not charged_only)]
-
-    def _opening(self, part, cycle, history):
-        """Whether a row miss begun below the floor may keep the partition urgent in the sample's cycle.
-
-        A charged PRE issued within PICK_AGE cycles of a cycle in which the floor rule held keeps the partition
-        urgent until the next ACT to the bank, for at most OPEN_WAIT cycles.
-        """
-        if not any(past.backlogged[part] for past in history):
-            return False
-        acts = self._acts
-        pres = self._pres[part]
-        first_sample = self.samples[0].cycle
-        low = bisect_right(pres, cycle - OUTPUT_LATENCY - OPEN_WAIT - 3)
-        for pre in pres[low:bisect_right(pres, cycle)]:
-            act = acts[bisect_right(acts, pre)] if bisect_right(acts, pre) < len(acts) else None
-            if act is not None and act < cycle - OUTPUT_LATENCY:
-                continue
-            before = self.samples[max(0, pre - PICK_AGE - 2 - first_sample): pre - first_sample + 1]
-            if any(True in self._floor_rule(part, past) for past in before):
-                return True
-        return False
 
     def _urgent_trace(self, part, start, cycle):
         """Last samples as cycle:urgent/backlogged/usage/entitlement, for a failure message."""

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 
-from acct_bench import OPEN_WAIT, OUTPUT_LATENCY, AcctBench, Issue
+from acct_bench import OUTPUT_LATENCY, AcctBench, Issue
 from qdc_tb.device_model import CMD_ACT, CMD_PRE, CMD_RD, CMD_WR
 from qdc_tb.part_model import NUM_PART, SLOTS, AcctCfg, PartCfg, ideal_shares
 
@@ -137,53 +137,6 @@ async def test_floor_shares(dut):
         assert usage >= floor - acct.shortfall, f"window at {first}: floor partition got {usage}, floor {floor}"
     # The floor is a number of clocks, and the rest of the DRAM time goes by weight
     check_shares(env, starts[1], starts[2] - 1, ideal_shares({0: 8, 1: 1, 2: 1}), "beside a 40% floor")
-    assert env.check_urgent() > 0
-
-
-@cocotb.test()
-async def test_row_miss_below_floor(dut):
-    """A PRE issued below the floor keeps the partition urgent until the bank's ACT or for OPEN_WAIT cycles."""
-    parts = [PartCfg() for _ in range(NUM_PART)]
-    parts[3].floor_pct = 2  # 16 clocks stay above the floor for the first 100 cycles of the window
-    env = await bench(dut, AcctCfg(window_len=2000), parts)
-    saturate(env, (0, 3))
-
-    def urgent(cycle):
-        return (env.samples[cycle - env.samples[0].cycle].urgent >> 3) & 1
-
-    async def idle(cycles):
-        for _ in range(cycles):
-            await env.step()
-
-    # PRE with no ACT: urgent for OPEN_WAIT cycles, then not
-    await idle(20)
-    assert urgent(env.cycle), "the floor partition is not urgent with nothing charged"
-    await env.step({0: Issue(CMD_RD, 3), 2: Issue(CMD_PRE, 3)})
-    pre = env.cycle
-    await idle(OPEN_WAIT + OUTPUT_LATENCY + 4)
-    held = [cycle for cycle in range(pre + OUTPUT_LATENCY, pre + OPEN_WAIT) if not urgent(cycle)]
-    assert not held, f"PRE in cycle {pre}: not urgent in cycles {held} with no ACT to the bank"
-    assert not urgent(env.cycle), f"PRE in cycle {pre}: still urgent {env.cycle - pre} cycles later"
-
-    # A PRE issued above the floor starts nothing
-    await env.step({2: Issue(CMD_PRE, 3)})
-    above = env.cycle
-    await idle(OUTPUT_LATENCY + 4)
-    late = [cycle for cycle in range(above, env.cycle + 1) if urgent(cycle)]
-    assert not late, f"PRE in cycle {above} above the floor: urgent in cycles {late}"
-
-    # The bank's ACT ends the extension, whichever partition it is for
-    while not urgent(env.cycle):
-        await env.step()
-    await env.step({0: Issue(CMD_RD, 3), 2: Issue(CMD_PRE, 3)})
-    pre = env.cycle
-    await idle(4)
-    await env.step({1: Issue(CMD_ACT, 0)})
-    act = env.cycle
-    await idle(OUTPUT_LATENCY + 2)
-    assert urgent(pre + OUTPUT_LATENCY), f"PRE in cycle {pre}: not urgent before the ACT"
-    late = [cycle for cycle in range(act + OUTPUT_LATENCY, env.cycle + 1) if urgent(cycle)]
-    assert not late, f"ACT in cycle {act} after the PRE in cycle {pre}: still urgent in cycles {late}"
     assert env.check_urgent() > 0
 
 
