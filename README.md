@@ -162,8 +162,26 @@ The row-miss grant brought the weight-1 partition from 0.090/0.094 and 0.094/0.0
 issued for a partition's row miss is now followed by that partition's own ACT. It raised the same-bank isolation
 figure from 84 to 113 cycles. Each of the seven same-bank reads above the 99th percentile waited 116 to 178 cycles
 through a write batch of 6 to 12 WRs, and six of them also behind another partition's row in their bank.
-`test_floor` now gives its 50% floor partition 10,352 DRAM clocks in each of the two windows it measures, the first
-whole window included, against the 9,856 that the rule promises.
+`test_floor` gives its 50% floor partition 10,288 and 10,376 DRAM clocks in the two windows it measures, the first
+whole window included, against the 9,856 that the rule promises (the `make test-top` runner, on the RTL of this
+release without the row-miss urgency below).
+
+The accounting unit used to keep a partition urgent from a PRE charged below its floor until the bank's ACT, for at
+most 16 cycles. It was built before the row-miss grant, to bring `test_floor` up from 9,744 to 9,776 clocks in its
+first window. With the grant in place it has been removed. We ran both fairness tests, both isolation tests,
+`test_floor` and `test_floor_reads_beside_write_stream` on seed 1 with the `make test-top` runner
+(`dv/test_runner.py`, these six cases only), with and without it:
+
+| figure | with the urgency | without |
+|---|---|---|
+| `test_floor`, floor partition clocks (windows 1, 2) | 10,352, 10,352 | 10,288, 10,376 |
+| fairness, weight-4 conflicts (span 1 and 2 per partition) | 0.394/0.394, 0.301/0.300, 0.203/0.203, 0.102/0.103 | same |
+| fairness, weight-1 conflicts | 0.393/0.391, 0.303/0.304, 0.203/0.203, 0.102/0.102 | same |
+| isolation p99, same-bank / all-bank refresh | 113 / 137 cycles | same |
+| `test_floor_reads_beside_write_stream`, worst read (bound 1,800) | 278 cycles | same |
+
+Without the urgency the other three partitions of `test_floor` receive less DRAM time (18,112 and 18,400 clocks
+against 19,936 and 19,520), which the test does not bound.
 
 ### Formal proofs
 
@@ -289,13 +307,13 @@ only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`
 equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. A unit's
 inputs arrive 615 ps (20% of the cycle) after the clock, about 560 ps later than a flop's output would. Besides the
 worst path, the report gives the worst path into the registers of each pipeline stage (`STAGE` lines). "Start of
-this release" names the RTL before the row-miss grant, the floor's row-miss urgency and the counter preset.
+this release" names the RTL before the row-miss grant and the counter preset.
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
 | `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| `qdc_part_acct` | this release, with the row-miss urgency | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_part_acct` | this release, with the floor's row-miss urgency since removed | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
 | `qdc_read_queue` | two releases back, before patrol scrub | 81,272 | 0 | +1,697 | 17 | `tc_issue_i` to `rq_rb_cpl_o` |
 | `qdc_write_queue` | two releases back, before patrol scrub | 164,840 | 8 | +1,133 | 30 | `part_capped_i` to `wq_rq_fill_req_o` |
 | `qdc_timing_checker` | two releases back | 93,680 | 0 | +689 | 38 | `sched_row_pick_i` to `tc_bank_state_o` |
@@ -381,10 +399,10 @@ Targets:
 - The whole design fails 325 MHz before placement by 1,255 ps at 1,553 endpoints (`make synth`, RTL at the start of
   this release), on the unbuffered fan-out of `phy_ready` into the 64 bank machines described in the synthesis
   section. The fix, flattening the bank machines into the timing checker again or buffering that fan-out in the RTL,
-  has not been run. The row-miss grant, the floor's row-miss urgency and the counter preset have not been
-  synthesized as part of the whole design.
-- The queues, timing checker, refresh unit, front end and register file have no synthesis figure on their current
-  RTL (the table names the RTL of each row).
+  has not been run. The row-miss grant and the counter preset have not been synthesized as part of the whole
+  design.
+- The queues, timing checker, refresh unit, front end, register file and accounting unit have no synthesis figure
+  on their current RTL (the table names the RTL of each row).
 - Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
@@ -407,9 +425,6 @@ Design:
 
 - A refresh or RFM ends a reservation, and a grant lapses 48 to 64 cycles after it starts, so in those cases the
   PRE's partition can still pay for a row miss that another partition then uses (review row RM-10).
-- The floor's row-miss urgency of the accounting unit (a PRE charged below the floor keeps its partition urgent until
-  the bank's ACT) was built before the row-miss grant. Whether `test_floor` still needs it with the grant has not
-  been measured.
 - The grant logic of the scheduler has no cover property, and its release causes and bound are checked by the
   scheduler checker's assertions only.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
