@@ -244,6 +244,7 @@ class TopEnv:
         self.r_beats = []  # (cycle, rresp)
         self.command_cycles = []
         self.command_log = None  # every command issued, when a list
+        self.response_log = None  # every B and R handshake with its payload, when a list
         self.accepted = []  # requests in handshake order, for the partition model
         self.streams = None  # per-partition request streams of the partition mesh
         self.queue_driven = {False: None, True: None}  # request shown by the queue driver, by channel
@@ -805,12 +806,17 @@ class TopEnv:
             write.request.responses.append(value_of(h.s_axi_bresp))
             write.request.b_cycle = cycle
             write.request.done.set()
+            if self.response_log is not None:
+                self.response_log.append(f"{cycle} B id {value_of(h.s_axi_bid):#x} resp {value_of(h.s_axi_bresp)}")
             self.last_progress = cycle
         if value_of(h.s_axi_rvalid) and value_of(h.s_axi_rready):
             rresp = value_of(h.s_axi_rresp)
             data = value_of(h.s_axi_rdata).to_bytes(LINE_BYTES, "little")
             read = tlm.read_beat(cycle, value_of(h.s_axi_rid), data, rresp, value_of(h.s_axi_rlast))
             self.r_beats.append((cycle, rresp))
+            if self.response_log is not None:
+                self.response_log.append(f"{cycle} R id {value_of(h.s_axi_rid):#x} resp {rresp} "
+                                         f"last {value_of(h.s_axi_rlast)} data {data.hex()}")
             read.request.responses.append(rresp)
             read.request.data = data
             if read.beats_seen == read.beats:

@@ -216,10 +216,11 @@ class BankCharges:
 # BRING-UP
 
 
-async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=False):
+async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=False, logged=False):
     """Bring-up with the accounting registers and every PART_CFG written before CTRL.ENABLE.
 
-    The first window takes them, so every window of the test runs under one configuration.
+    The first window takes them, so every window of the test runs under one configuration. With logged, the
+    command and response logs start before the first reset.
     """
     from .env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, TopEnv
     from .part_model import REG_PART_CFG0, REG_PART_COMMIT, AcctCfg, PartCfg
@@ -227,6 +228,9 @@ async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=Fal
     env = TopEnv(dut, config, seed)
     env.acct = acct or AcctCfg()
     env.parts = parts or [PartCfg() for _ in range(NUM_PART)]
+    if logged:
+        env.command_log = []
+        env.response_log = []
     await env.start()
     for addr, data in env.config.register_writes() + env.acct.register_writes():
         await env.reg_write(addr, data)
