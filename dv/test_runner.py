@@ -170,7 +170,15 @@ TESTS = {
         "test_phy_ready_single_low_same_bank",
         "test_phy_ready_scrub_write_back_dropped",
     ],
+    "test_init_state": [
+        "test_init_state_mix",
+    ],
 }
+
+# Tests run from several random initial states with the same stimulus, whose command and response logs must match.
+# The first state is the one every other test runs from, and its run keeps the test's own folder.
+INITIAL_STATE_TESTS = {"test_init_state_mix"}
+INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
@@ -179,6 +187,8 @@ KNOWN_ISSUES = {
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
+SINGLE_CASES = [case for case in CASES if case[1] not in INITIAL_STATE_TESTS]
+STATE_CASES = [case for case in CASES if case[1] in INITIAL_STATE_TESTS]
 
 
 def locate(path, item):
@@ -262,12 +272,16 @@ def sim_build():
     return build_model()
 
 
-def run_case(sim_build, module, testcase):
+def run_case(sim_build, module, testcase, run=None, state=INITIAL_STATES[0]):
     for path in (DV, DV / "tests"):
         if str(path) not in sys.path:
             sys.path.insert(0, str(path))
-    test_dir = BUILD / "runs" / testcase
+    test_dir = BUILD / "runs" / (run or testcase)
     test_dir.mkdir(parents=True, exist_ok=True)
+    command_log = test_dir / "commands.txt"
+    response_log = test_dir / "responses.txt"
+    command_log.unlink(missing_ok=True)
+    response_log.unlink(missing_ok=True)
     results = sim_build.test(
         test_module=module,
         hdl_toplevel=TOPLEVEL,
@@ -276,12 +290,14 @@ def run_case(sim_build, module, testcase):
         build_dir=BUILD,
         test_dir=test_dir,
         seed=SEED,
-        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{SEED + 1}"] + EXTRA_PLUSARGS
+        plusargs=[f"+verilator+rand+reset+{RAND_RESET}", f"+verilator+seed+{state}"] + EXTRA_PLUSARGS
         + ([f"+verilator+coverage+file+{test_dir / 'coverage.dat'}"] if COVERAGE else []),
         extra_env={
             "QDC_SEED": str(SEED),
             "QDC_RESULTS": str(BUILD / "results.txt"),
             "COCOTB_REWRITE_ASSERTION_FILES": "test_*.py",
+            "QDC_COMMAND_LOG": str(command_log),
+            "QDC_RESPONSE_LOG": str(response_log),
         },
         timescale=("1ns", "1ps"),
         log_file=test_dir / "sim.log",
@@ -297,14 +313,74 @@ def test_build():
     assert (BUILD / TOPLEVEL).exists(), f"no simulator in {BUILD}"
 
 
-@pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] not in KNOWN_ISSUES])
+@pytest.mark.parametrize("module,testcase", [case for case in SINGLE_CASES if case[1] not in KNOWN_ISSUES])
 def test_top(sim_build, module, testcase):
     run_case(sim_build, module, testcase)
 
 
-if KNOWN_ISSUES:
+if any(case[1] in KNOWN_ISSUES for case in SINGLE_CASES):
 
     @pytest.mark.xfail(reason="known issue, listed in the README", strict=False)
-    @pytest.mark.parametrize("module,testcase", [case for case in CASES if case[1] in KNOWN_ISSUES])
+    @pytest.mark.parametrize("module,testcase", [case for case in SINGLE_CASES if case[1] in KNOWN_ISSUES])
     def test_top_known_issue(sim_build, module, testcase):
         run_case(sim_build, module, testcase)
+
+
+# INITIAL STATES
+
+def state_run(testcase, state):
+    return testcase if state == INITIAL_STATES[0] else f"{testcase}_state{state}"
+
+
+def read_log(path):
+    lines = path.read_text().splitlines() if path.is_file() else []
+    if not lines:
+        raise FileNotFoundError(f"{path} is missing or empty, so the initial states cannot be compared")
+    return lines
+
+
+def first_difference(name, left_dir, right_dir):
+    """None when both logs match, else the first differing line of each. Every log opens with its run's summary."""
+    left = read_log(left_dir / name)
+    right = read_log(right_dir / name)
+    for index, (left_line, right_line) in enumerate(zip(left[1:], right[1:]), start=1):
+        if left_line != right_line:
+            return f"{name} line {index}: {left_line} against {right_line}"
+    if len(left) != len(right):
+        shorter, longer = (left, right) if len(left) < len(right) else (right, left)
+        return f"{name}: one log ends after {len(shorter) - 1} lines, the other goes on with {longer[len(shorter)]}"
+    if left[0] != right[0]:
+        return f"{name} summary: {left[0]} against {right[0]}"
+    return None
+
+
+def known_issue_marks(testcase):
+    if testcase in KNOWN_ISSUES:
+        return [pytest.mark.xfail(reason="known issue, listed in the README", strict=False)]
+    return []
+
+
+# Every run must pass on its own, and every later state must issue the commands and return the responses of the
+# first. A failed run is still compared, since its logs may show where the states part.
+@pytest.mark.parametrize("module,testcase",
+                         [pytest.param(*case, marks=known_issue_marks(case[1])) for case in STATE_CASES])
+def test_top_initial_state(sim_build, module, testcase):
+    if RAND_RESET != "2":
+        pytest.fail(f"{testcase} needs random initial values, and QDC_RAND_RESET is {RAND_RESET}")
+    problems = []
+    for state in INITIAL_STATES:
+        try:
+            run_case(sim_build, module, testcase, state_run(testcase, state), state)
+        except AssertionError as error:
+            problems.append(f"initial state {state}: {error}")
+    runs = BUILD / "runs"
+    first = runs / state_run(testcase, INITIAL_STATES[0])
+    for state in INITIAL_STATES[1:]:
+        for name in ("commands.txt", "responses.txt"):
+            try:
+                difference = first_difference(name, first, runs / state_run(testcase, state))
+            except FileNotFoundError as error:
+                difference = str(error)
+            if difference:
+                problems.append(f"initial state {INITIAL_STATES[0]} against {state}, {difference}")
+    assert not problems, "\n".join(problems)
