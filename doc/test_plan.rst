@@ -31,6 +31,10 @@ Models
 Top-level tests
 ---------------
 
+Each top-level test runs from one random initial state, whose Verilator seed follows ``QDC_SEED``.
+``test_init_state_mix`` runs its traffic from three random initial states on the same build, and every run must
+give the same command trace and the same responses, because no control flop may rely on its power-up value.
+
 ======================================================================= ===================================================================================================================================
 test                                                                    what it shows
 ======================================================================= ===================================================================================================================================
@@ -123,6 +127,7 @@ test_rowmiss: ``test_rowmiss_reservation_lapses``                       phy_read
 test_phy_ready: ``test_phy_ready_random_*``                             six partitions' mixed traffic with refresh, RFM and scrub while phy_ready is low in bursts of 1 to 8 cycles a fifth of the time, both refresh modes
 test_phy_ready: ``test_phy_ready_single_low_*``                         one low cycle swept over the cycles after a refresh, a precharge before refresh and an RFM fall due, both refresh modes
 test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scrub write-back's WR dropped by phy_ready as a host write to its line arrives, host bytes land last, latency logged
+test_init_state: ``test_init_state_mix``                                six partitions' mixed traffic with partial writes, same-bank refresh, RFM, a floor, a ceiling, an ACT limit and scrub from three random initial states, the same commands in every cycle and the same B and R responses and data
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches

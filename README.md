@@ -110,7 +110,10 @@ which starts while the unit benches fill the other workers. `python3 scripts/lon
 build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The models are
 compiled at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in
 `dv/top_access.vlt`. `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache
-packages first. A test listed as a known issue runs as an expected failure and does not fail CI. `make model` runs
+packages first. A test listed as a known issue runs as an expected failure and does not fail CI. The top-level
+tests run with random initial values from one Verilator seed, and `test_init_state_mix` runs its traffic from three
+seeds on the same build and fails unless every run issues the same commands in the same cycles and gives the same
+B and R responses and data (see Known issues for what it leaves out). `make model` runs
 the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
 gate-level tests. None of these is part of CI.
 
@@ -515,6 +518,12 @@ Verification:
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
+- Only `test_init_state_mix` compares initial states on the full-size build. On seed 1, run alone through the
+  runner of `make test-top`, its three runs issued the same 23,014 commands in the same cycles, 734 of them REFsb
+  and 47 RFMsb, beside scrub, and gave the same responses and data to 5,310 reads and 2,836 writes (990 partial).
+  Its one traffic mix uses same-bank refresh and has no core or APB reset, CTRL.ENABLE change, fatal PHY error or
+  `phy_ready` drop. Every other top-level test runs from one initial state, so a dependence on power-up values that
+  only those cases reach would not be seen.
 - `make mutants` builds unit benches at -O0, so the register suite's base run and M29, whose killer runs the whole
   register suite before the RAM test that kills it, take the longest. Top-level mutant builds gain little from
   ccache, because each mutant's copy of the RTL has its own path.
