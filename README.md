@@ -324,7 +324,8 @@ the row-miss grant and the counter preset.
 |---|---|---|---|---|---|---|
 | `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| `qdc_part_acct` | this release, with the floor's row-miss urgency since removed | 80,687 | 0 | +1,041 | 30 | `tc_issue_i` to `usage100_q` |
+| `qdc_part_acct` | this release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
+| `qdc_perf_counters` | this release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
 | `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
 | `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
 | `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
@@ -357,7 +358,7 @@ with +495 ps and took 64 minutes. A `report_checks` from `phy_ready_i` on its ne
 | S2 issue loop and bank state, whole design | `make synth` | -952 | 27 | `phy_ready` to `tc_bank_state_o` |
 | row hits, read queue, whole design | `make synth` | +2,126 | 20 | |
 | row hits, write queue, whole design | `make synth` | +1,688 | 28 | |
-| accounting order, unit | `make synth TOP=qdc_part_acct` | +1,650 | 18 | `ref_acct_block_i` to `vmin_member_q` |
+| accounting order, unit | `make synth TOP=qdc_part_acct` | +1,609 | 18 | `ref_acct_block_i` to `vmin_member_q` |
 | accounting, other registers, whole design | `make synth` | +1,321 | 36 | |
 | ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,427, +2,774 | 10, 5 | |
 | ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,475, +2,147 | 10, 16 | |
@@ -371,7 +372,7 @@ corner, routed nets and DRC count. It fails on a missing report or section, an u
 DRC violation or negative slack. A run must stay near 40,000 cells, so the runs use the reduced sizes that
 `QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). The
 full sizes stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker and the
-accounting unit do not shrink with the queue depths (103,568 and 80,687 cells at full size in `make synth
+accounting unit do not shrink with the queue depths (103,568 and 76,373 cells at full size in `make synth
 TOP=qdc_timing_checker` and `make synth TOP=qdc_part_acct`), so `make pnr` lays out the scheduler's select, pick
 and bank units and the timing checker's bank machines and rank and bus timers instead. `qdc_sched_pick` has no
 clock port, so it is timed from port to port against a virtual clock with the same port delays.
@@ -439,11 +440,10 @@ Targets:
   synthesized as part of the whole design.
 - The whole design and the stage rows marked "whole design" have no synthesis figure on the current RTL. Their run
   predates the row-miss grant, the counter preset and the gating of the chosen slots
-  by `phy_ready`, and it kept the bank machines as modules. `qdc_perf_counters` changed with the counter preset and
-  has no unit row. The accounting unit's row predates the removal of the floor's row-miss urgency. Every other unit
-  row of the synthesis table is from this release's RTL.
+  by `phy_ready`, and it kept the bank machines as modules. Every unit row of the synthesis table is from this
+  release's RTL.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S2 44 in the
-  timing checker, S1b 44 in the scheduler and 50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36,
+  timing checker, S1b 44 in the scheduler and 50 in the whole design, S1a 38 to 39, the accounting unit 28 in its own run and 36 in the whole design,
   the write queue 28 to 30), fanout buffers included, and every synthesis figure is before placement. The timing
   checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank machines flattened into it.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer and the bus timer. The read
