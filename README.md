@@ -402,13 +402,17 @@ requires the same of the netlist.
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
 | reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 7 s each | pass, same commands |
+| netlist of 517,676 cells, `make gate` | this release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
 | netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-The netlist of the start of this release was synthesized in 1 hour 41 minutes, and the reset test passed on it with
-every control output known. The netlist of this release has not been simulated, so `test_netlist_matches_rtl` has
-never run. A compile of the older netlist ran out of memory in elaboration when capped at 2.9 GB, and a 50,000-cell
-netlist of the same cells takes 9.6 KB per cell instance, so Icarus needs about 4.5 GB for a netlist of this size.
+The netlist of this release was synthesized by `make gate-synth` in 1 hour 26 minutes on a shared machine, from the
+RTL before the floor's row-miss urgency was removed from the accounting unit. `make gate` then ran in 41 minutes
+with its RTL half on the final RTL of this release, and all six tests passed. The netlist issued the same commands
+in the same cycles as both RTL runs (`test_netlist_matches_rtl`), and the reset test saw every control output known
+(73 s). The traffic of `test_random_mix_reduced` never makes a partition urgent through the removed rule, so the
+two RTL versions give it the same commands. The netlist of the start of this release passed the same tests except
+the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
 
 The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
 count. The unused nibbles of the write queue's progress count were not held at zero in the reduced build, so the
@@ -450,10 +454,8 @@ Targets:
   and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
   to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
   accounting unit are too large for one run even at the reduced sizes.
-- The netlist of this release has not been simulated at gate level, so `test_netlist_matches_rtl` has never run.
-  Icarus needs about 4.5 GB to compile it. The gate-level tests last passed on the netlist of the start of this
-  release, whose 1,159 bursts against its RTL's 1,170 came from a progress count that followed the initial state
-  in the reduced build, since fixed.
+- The gate-level netlist was synthesized from the RTL before the floor's row-miss urgency was removed, so the
+  accounting unit of the simulated netlist is not the final one. The other units' RTL is the same.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
   scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
   batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
