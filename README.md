@@ -410,8 +410,8 @@ The netlist of this release was synthesized by `make gate-synth` in 1 hour 26 mi
 RTL before the floor's row-miss urgency was removed from the accounting unit. `make gate` then ran in 41 minutes
 with its RTL half on the final RTL of this release, and all six tests passed. The netlist issued the same commands
 in the same cycles as both RTL runs (`test_netlist_matches_rtl`), and the reset test saw every control output known
-(73 s). The traffic of `test_random_mix_reduced` never makes a partition urgent through the removed rule, so the
-two RTL versions give it the same commands. The netlist of the start of this release passed the same tests except
+(73 s). Because the netlist still holds the removed rule and matched the final RTL in every cycle, the rule changed
+no command of this traffic. The netlist of the start of this release passed the same tests except
 the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
 
 The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
