@@ -350,12 +350,17 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | `qdc_sched_pick`, `make pnr` | start of this release | 5,989 | 0 | 613.0 | +892 / +1,401 | +135 / +114 | 6,797 of 6,797 | 0 | 49 min |
 | `qdc_rank_timer`, `make pnr` | start of this release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
 | `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
+| `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
 
-No run needed repair settings beyond the flow's defaults. The read queue, `qdc_sched_select`, `qdc_sched_bank`,
-the write queue, `qdc_part_order` and the front end have not been laid out to the end. Earlier runs of the read
-queue (14,356 cells, +1,081 ps after global route with 977 slew violations) and of `qdc_sched_select` (23,197
-cells, +1,516 ps at clock-tree synthesis) were stopped before detailed routing, and the write queue stopped in
-placement.
+No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
+from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
+of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 320 ps limit. The flow's
+`repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
+83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
+
+`qdc_sched_select`, `qdc_sched_bank`, the write queue, `qdc_part_order` and the front end have not been laid out to
+the end. An earlier run of `qdc_sched_select` (23,197 cells, +1,516 ps at clock-tree synthesis) was stopped before
+detailed routing, and the write queue stopped in placement.
 
 `make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents) and
 runs `test_random_mix` with the scoreboard on the reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7
@@ -388,9 +393,10 @@ Targets:
 - Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
-- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer and the bus timer. The read
-  and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
-  to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
+- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer and the read
+  queue. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been
+  laid out to the end, so S1b and the accounting order have not been timed with wires. The read queue's layout keeps
+  794 maximum-slew violations that the flow's repair step did not buffer. The scheduler, timing checker and
   accounting unit are too large for one run even at the reduced sizes.
 - The gate-level tests passed on the netlist of the reduced top level at the start of this release. The netlist of
   the final RTL has not been built or simulated.
