@@ -351,6 +351,7 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | `qdc_rank_timer`, `make pnr` | start of this release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
 | `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
 | `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
+| `qdc_scrub`, `make pnr` | this release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
 
 No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
 from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
@@ -358,9 +359,16 @@ of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 
 `repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
 83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
 
-`qdc_sched_select`, `qdc_sched_bank`, the write queue, `qdc_part_order` and the front end have not been laid out to
-the end. An earlier run of `qdc_sched_select` (23,197 cells, +1,516 ps at clock-tree synthesis) was stopped before
-detailed routing, and the write queue stopped in placement.
+`qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 cells and 2,648.7 um^2 after
+clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in detailed routing. The
+first stop came in pin access, when the machine had less than 3 GB of memory free, and the run was resumed from its
+global route. The router's first pass then ended with 16,630 violations after 43 minutes at a peak of 7.7 GB, and
+the run was stopped in the second pass because it could not have finished in the time left for layout. An earlier
+run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing too.
+
+`qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, because a run of that size
+could not have finished in the time left. The write queue and the front end were not started for the same reason,
+and an earlier run of the write queue stopped in placement.
 
 `make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents) and
 runs `test_random_mix` with the scoreboard on the reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7
@@ -393,11 +401,13 @@ Targets:
 - Many paths that met timing are well past the budget of about 18 gate levels a cycle (S1b 44 in the scheduler and
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
-- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer and the read
-  queue. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been
-  laid out to the end, so S1b and the accounting order have not been timed with wires. The read queue's layout keeps
-  794 maximum-slew violations that the flow's repair step did not buffer. The scheduler, timing checker and
-  accounting unit are too large for one run even at the reduced sizes.
+- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
+  queue and the scrub unit. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front
+  end have not been laid out to the end, so S1b and the accounting order have not been timed with wires.
+  `qdc_sched_select` left detailed routing with 16,630 violations after the router's first pass, and the others ran
+  out of the time given to layout. The read queue's layout keeps 794 maximum-slew violations that the flow's repair
+  step did not buffer. The scheduler, timing checker and accounting unit are too large for one run even at the
+  reduced sizes.
 - The gate-level tests passed on the netlist of the reduced top level at the start of this release. The netlist of
   the final RTL has not been built or simulated.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
