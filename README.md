@@ -352,6 +352,7 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
 | `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
 | `qdc_scrub`, `make pnr` | this release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
+| `qdc_ecc_log`, `make pnr` | this release | 1,081 | 0 | 128.8 | +1,918 / +2,222 | +55 / +37 | 1,148 of 1,148 | 0 | 11 min |
 
 No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
 from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
@@ -402,7 +403,7 @@ Targets:
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
-  queue and the scrub unit. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front
+  queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front
   end have not been laid out to the end, so S1b and the accounting order have not been timed with wires.
   `qdc_sched_select` left detailed routing with 16,630 violations after the router's first pass, and the others ran
   out of the time given to layout. The read queue's layout keeps 794 maximum-slew violations that the flow's repair
