@@ -360,16 +360,18 @@ of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 
 `repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
 83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
 
-`qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 cells and 2,648.7 um^2 after
-clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in detailed routing. The
-first stop came in pin access, when the machine had less than 3 GB of memory free, and the run was resumed from its
-global route. The router's first pass then ended with 16,630 violations after 43 minutes at a peak of 7.7 GB, and
+`qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 instances with the tap cells
+and 2,648.7 um^2 after clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in
+detailed routing. The first stop came in pin access, when the machine had less than 3 GB of memory free, and the run
+was resumed from its global route. The router's first pass then ended with 16,630 violations after 43 minutes at a peak of 7.7 GB, and
 the run was stopped in the second pass because it could not have finished in the time left for layout. An earlier
 run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing too.
 
 `qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, because a run of that size
-could not have finished in the time left. The write queue and the front end were not started for the same reason,
-and an earlier run of the write queue stopped in placement.
+could not have finished in the time left. `qdc_part_order` (21,395 instances with the tap cells and 2,532.8
+um^2 after clock-tree synthesis, +1,477 ps of WC setup slack after global route) was stopped for the same reason in
+the router's first pass, 6 minutes in, with 1,326 violations at 30% of that pass. The write queue and the front end
+were not started for lack of time, and an earlier run of the write queue stopped in placement.
 
 `make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents) and
 runs `test_random_mix` with the scoreboard on the reduced RTL (Verilator) and on the netlist (Icarus with the ASAP7
@@ -403,12 +405,12 @@ Targets:
   50 in the whole design, S1a 38 to 39, the accounting unit 30 to 36, the write queue 28), fanout buffers included,
   and every synthesis figure is before placement.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
-  queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front
-  end have not been laid out to the end, so S1b and the accounting order have not been timed with wires.
-  `qdc_sched_select` left detailed routing with 16,630 violations after the router's first pass, and the others ran
-  out of the time given to layout. The read queue's layout keeps 794 maximum-slew violations that the flow's repair
-  step did not buffer. The scheduler, timing checker and accounting unit are too large for one run even at the
-  reduced sizes.
+  queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`,
+  `qdc_part_order` and the front end have not been laid out to the end, so S1b and the accounting order have not
+  been timed with wires. `qdc_sched_select` left detailed routing with 16,630 violations after the router's first
+  pass, `qdc_part_order` was stopped in that pass, and the others were stopped earlier or not started, for lack of
+  time. The read queue's layout keeps 794 maximum-slew violations that the flow's repair step did not buffer. The
+  scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
 - The gate-level tests passed on the netlist of the reduced top level at the start of this release. The netlist of
   the final RTL has not been built or simulated.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
