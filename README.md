@@ -363,9 +363,10 @@ of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 
 `qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 instances with the tap cells
 and 2,648.7 um^2 after clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in
 detailed routing. The first stop came in pin access, when the machine had less than 3 GB of memory free, and the run
-was resumed from its global route. The router's first pass then ended with 16,630 violations after 43 minutes at a peak of 7.7 GB, and
-the run was stopped in the second pass because it could not have finished in the time left for layout. An earlier
-run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing too.
+was resumed from its global route. The router's first pass then ended with 16,630 violations after 43 minutes at a
+peak of 7.7 GB, and the run was stopped in the second pass because it could not have finished in the time left for
+layout. An earlier run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing
+too.
 
 `qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, because a run of that size
 could not have finished in the time left. `qdc_part_order` (21,395 instances with the tap cells and 2,532.8
