@@ -383,12 +383,29 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | `qdc_sched_pick`, `make pnr` | start of this release | 5,989 | 0 | 613.0 | +892 / +1,401 | +135 / +114 | 6,797 of 6,797 | 0 | 49 min |
 | `qdc_rank_timer`, `make pnr` | start of this release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
 | `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
+| `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
+| `qdc_scrub`, `make pnr` | this release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
+| `qdc_ecc_log`, `make pnr` | this release | 1,081 | 0 | 128.8 | +1,918 / +2,222 | +55 / +37 | 1,148 of 1,148 | 0 | 11 min |
 
-No run needed repair settings beyond the flow's defaults. The read queue, `qdc_sched_select`, `qdc_sched_bank`,
-the write queue, `qdc_part_order` and the front end have not been laid out to the end. Earlier runs of the read
-queue (14,356 cells, +1,081 ps after global route with 977 slew violations) and of `qdc_sched_select` (23,197
-cells, +1,516 ps at clock-tree synthesis) were stopped before detailed routing, and the write queue stopped in
-placement.
+No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
+from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
+of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 320 ps limit. The flow's
+`repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
+83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
+
+`qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 instances with the tap cells
+and 2,648.7 um^2 after clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in
+detailed routing. The first stop came in pin access, when the machine had less than 3 GB of memory free, and the run
+was resumed from its global route. The router's first pass then ended with 16,630 violations after 43 minutes at a
+peak of 7.7 GB, and the run was stopped in the second pass because it could not have finished in the time left for
+layout. An earlier run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing
+too.
+
+`qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, because a run of that size
+could not have finished in the time left. `qdc_part_order` (21,395 instances with the tap cells and 2,532.8
+um^2 after clock-tree synthesis, +1,477 ps of WC setup slack after global route) was stopped for the same reason in
+the router's first pass, 6 minutes in, with 1,326 violations at 30% of that pass. The write queue and the front end
+were not started for lack of time, and an earlier run of the write queue stopped in placement.
 
 `make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents), or
 takes the netlist that `QDC_GATE_NETLIST` names, and runs `test_random_mix_reduced` with the scoreboard on the
@@ -450,10 +467,13 @@ Targets:
   timing checker, S1b 44 in the scheduler and 50 in the whole design, S1a 38 to 39, the accounting unit 28 in its own run and 36 in the whole design,
   the write queue 28 to 30), fanout buffers included, and every synthesis figure is before placement. The timing
   checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank machines flattened into it.
-- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer and the bus timer. The read
-  and write queues, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order` and the front end have not been laid out
-  to the end, so S1b and the accounting order have not been timed with wires. The scheduler, timing checker and
-  accounting unit are too large for one run even at the reduced sizes.
+- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
+  queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`,
+  `qdc_part_order` and the front end have not been laid out to the end, so S1b and the accounting order have not
+  been timed with wires. `qdc_sched_select` left detailed routing with 16,630 violations after the router's first
+  pass, `qdc_part_order` was stopped in that pass, and the others were stopped earlier or not started, for lack of
+  time. The read queue's layout keeps 794 maximum-slew violations that the flow's repair step did not buffer. The
+  scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
 - The gate-level netlist was synthesized from the RTL before the floor's row-miss urgency was removed, so the
   accounting unit of the simulated netlist is not the final one. The other units' RTL is the same.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
