@@ -117,18 +117,20 @@ B and R responses and data (see Known issues for what it leaves out). `make mode
 the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
 gate-level tests. None of these is part of CI.
 
-The `.ci/run` of this release passed on a clean clone in 45 minutes (2,727 s) on six of the machine's eight cores,
-because a two-core run held the other two. Lint, elaboration and the 26 proofs took 2 minutes, the coverage run's
-211 tests 17 minutes, and `make mutants` with three jobs ended 27 minutes after the coverage run. Its tail is the
-register unit bench, whose base run and mutants build at -O0 and run the whole register suite. This misses the aim
-of half an hour on eight cores.
+The final `.ci/run` of this release passed on a clean clone in 69 minutes (4,121 s) on the machine's eight cores,
+which were shared with a whole-design synthesis, a layout run and the gate-level simulation. Lint, elaboration and
+the 26 proofs took 3 minutes, the coverage run's 221 tests 44 minutes, and `make mutants` ended 22 minutes after
+the coverage run. Without the other runs the release before took 45 minutes on six cores. Both miss the aim of half
+an hour on eight cores.
 
-On two cores (`taskset -c 0,1`, with other builds on the remaining cores) `.ci/run` passed in 102 minutes (6,115 s)
-on this release before the row-miss grant and its tests merged. Lint, elaboration and formal took 3 minutes and the
-coverage run 40 minutes, but `make mutants` then ran one mutant at a time on one core for another hour, 13 minutes
-of it on M29 alone, whose killer ran the whole register suite at -O0. Since that run, M29 is killed by the RAM
-wrapper bench alone in under a minute, and mutants run at least two at a time. By the run's own timeline that
-should bring two cores to about 80 minutes, but it has not been measured.
+On two cores (`taskset -c 0,1`, with every other process moved to the remaining cores) `.ci/run` took 83 minutes
+(4,977 s) on this release before the `phy_ready` tests, the grant's cover properties, the initial-state check and
+the removal of the floor's row-miss urgency merged. Lint, elaboration and formal took 4 minutes, and the coverage
+run's 211 tests ran for 69 minutes beside `make mutants`, which ended 10 minutes after them. That run failed in
+`make mutants` alone, because M16's line had moved with the timing checker's change and the table had not been
+relocated yet. The row was moved and M16 was then killed by its own run. The tests added since then take about 9
+minutes of one core without coverage (`scripts/test_times.tsv`), so the final state should take near 90 minutes on
+two cores, which has not been measured.
 
 ## Measured results
 
@@ -267,19 +269,13 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.7% (3,532 of 3,541) |
-| RTL branches, after waivers | 90% | 99.3% (1,010 of 1,017) |
-| cover properties of the checkers | every one | 34 of 34, before the 19 of the row-miss grant were added |
-| test-plan entries run | every one | 89 of 89, before 3 entries were added |
+| RTL lines, after waivers | 90% | 99.7% (3,492 of 3,501) |
+| RTL branches, after waivers | 90% | 99.3% (1,002 of 1,009) |
+| cover properties of the checkers | every one | 53 of 53 |
+| test-plan entries run | every one | 96 of 96 |
 
-The figures come from the `make coverage` step of the `.ci/run` of this release. The scheduler checker's 19 cover
-properties of the row-miss grant and three directed row-miss tests were added after that run, so the new total of 53
-cover properties and 92 test-plan entries has not been measured by `make coverage`. We ran only the 21 top-level
-tests that should reach the new covers, with `QDC_COVERAGE=1` and without the unit benches: the fifteen
-`test_rowmiss_*` tests, `test_forced_write_mode`, `test_hit_streak_cap`, `test_hit_streak_cap_urgent`,
-`test_write_batches`, `test_random_mix` and `test_enable_cleared_under_traffic`. `scripts/coverage.py` needs every
-unit build, so its cover count was applied to the merged files of these tests alone, and every one of the 19 was
-reached. That run says nothing about the other 34 properties, of which it reached 19. The remaining holes are the
+The figures come from the `make coverage` step of the final `.ci/run` of this release. The 19 cover properties of
+the row-miss grant are among the 53. The remaining holes are the
 ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the accounting unit's
 upper virtual-time clamp, the saturation of the accounting sums and the refresh owed counts, two ACTs to one rank in
 one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
@@ -521,9 +517,10 @@ Design:
 
 Verification:
 
-- `make ci` time: 45 minutes on six cores against the aim of half an hour on eight, with the register mutants at
-  -O0 as the tail (see Running the checks). On two cores it took 102 minutes before the last two changes to the
-  mutant runner, close to CI's limit of two hours, and the figure after them is an estimate.
+- `make ci` time misses the aim of half an hour on eight cores: 69 minutes for the final `.ci/run` on eight shared
+  cores, and 45 minutes on six cores for the release before. On two cores it took 83 minutes before the last tests
+  of this release were added, within the aim of about 90 minutes, and the final state's two-core time is an
+  estimate near 90 minutes (see Running the checks).
 - Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
   bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
   a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
