@@ -52,13 +52,15 @@ DR-10  The S2 issue loop is about 45 gate levels.              high     Register
                                                                                                                              unit's ports and +1,238 ps from its flops,
                                                                                                                              and the whole design then met timing with
                                                                                                                              +583 ps. On this release's RTL, with the
-                                                                                                                             bank machines flattened, the unit meets
-                                                                                                                             with +495 ps at depth 44 (README). The
-                                                                                                                             whole design (``make synth``, RTL at the
-                                                                                                                             start of this release) fails by 1,255 ps
-                                                                                                                             and S2 within it by 952 ps, both on the
-                                                                                                                             fan-out of ``phy_ready`` (README known
-                                                                                                                             issues).
+                                                                                                                             bank machines flattened, the unit meets with
+                                                                                                                             +495 ps at depth 44 (README). The whole
+                                                                                                                             design at the start of this release failed
+                                                                                                                             by 1,255 ps on the fan-out of ``phy_ready``.
+                                                                                                                             With ``phy_ready`` gating only the chosen
+                                                                                                                             slots and the bank machines flattened, the
+                                                                                                                             whole design (``make synth``) meets with
+                                                                                                                             +525 ps and S2 within it with +638 ps at
+                                                                                                                             depth 48.
 DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split into S1a and S1b with an "older and same    ``make synth TOP=qdc_scheduler``: an
                                                                         partition" matrix; masks over two cycles.            earlier run gave S1a +1,146 ps and S1b
                                                                                                                              +379 ps from the unit's ports and S1b
@@ -66,9 +68,10 @@ DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split
                                                                                                                              design at +583 ps. With the row-miss grant
                                                                                                                              the unit gives S1a +723 ps at depth 39 and
                                                                                                                              S1b +347 ps at depth 44 (README). In the
-                                                                                                                             whole design (``make synth``, RTL at the
-                                                                                                                             start of this release) S1a has +1,226 ps
-                                                                                                                             and S1b +656 ps at depth 50.
+                                                                                                                             whole design of this release (``make
+                                                                                                                             synth``) S1a has +1,191 ps at depth 39 and
+                                                                                                                             S1b +525 ps at depth 49, the design's worst
+                                                                                                                             path.
 DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
        isolation tail fails.                                            without a read of an urgent partition go first.      and ``test_isolation_all_bank_refresh``;
                                                                                                                              the same-bank figure misses the target

@@ -318,7 +318,7 @@ the row-miss grant and the counter preset.
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_ddrc`, `make synth` | start of this release | 931,380 | 32 | -1,255 (1,553 failing endpoints) | 32 | `phy_ready` to the timing checker's `rank_ref_ahead_q` |
+| `qdc_ddrc`, `make synth` | this release, before the floor's row-miss urgency was removed | 1,024,940 | 32 | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
 | `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | this release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
 | `qdc_perf_counters` | this release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
@@ -334,30 +334,31 @@ the row-miss grant and the counter preset.
 | `qdc_rd_latency` | this release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
 | `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | this release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
 
-The whole design (`make synth`, 2 hours 38 minutes on a shared machine, 119,985 square microns) fails 325 MHz at the
-slow corner by 1,255 ps. The worst path starts at the `phy_ready` port, which arrives at 615 ps, and runs through 16
-gates of the timing checker. One OR3 cell there drives 438 loads across the boundaries of the 64 bank machines with
-no buffer, at a slew of 3.1 ns, and that net and the inverter after it take about 2.2 ns of the 4.3 ns path. In
-this run the bank machines stay modules of their own, and synthesis puts no buffer across a kept boundary. Placement
-would buffer such a fan-out, but no run after placement has shown that the path then meets. The whole design of the
-previous release met 325 MHz with +617 ps (S2 at depth 41). The timing checker's unit run on this release, in which
-`phy_ready` gates the chosen slots at the end of S2 and the bank machines are flattened into the checker, meets
-with +495 ps and took 64 minutes. A `report_checks` from `phy_ready_i` on its netlist gives +1,346 ps at depth 23.
+The whole design (`make synth`, 3 hours 15 minutes on a shared machine, 129,425 square microns) meets 325 MHz at the
+slow corner with +525 ps and no failing endpoint. Its worst path is S1b, from the scheduler's row-pick register back
+into it. The run took the RTL of this release before the floor's row-miss urgency was removed from the accounting
+unit. The run before it, on the RTL at the start of this release, failed by 1,255 ps on `phy_ready`. That input
+reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the boundaries of the 64 bank
+machines, which that run kept as modules, so synthesis put no buffer on the net. Two changes fixed it. The timing
+checker now resolves its lanes without `phy_ready` and gates only the chosen slots with it, and `syn/config.mk`
+keeps modules only above 1,500 gate equivalents, so the bank machines are flattened into the checker and their
+shared nets are buffered. In the timing checker's own run `phy_ready_i` now has +1,346 ps at depth 23 (a
+`report_checks` from that input on the unit's netlist).
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
 | S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +723 | 39 | `cfg_i` to `col_second_s1a_o` |
 | S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
-| S1a, whole design | `make synth` | +1,226 | 38 | |
-| S1b, whole design | `make synth` | +656 | 50 | `sched_row_pick_o` to `sched_row_pick_o` |
+| S1a, whole design | `make synth` | +1,191 | 39 | `sched_col_pick_o` to `col_second_s1a_o` |
+| S1b, whole design | `make synth` | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
 | S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
-| S2 issue loop and bank state, whole design | `make synth` | -952 | 27 | `phy_ready` to `tc_bank_state_o` |
-| row hits, read queue, whole design | `make synth` | +2,126 | 20 | |
-| row hits, write queue, whole design | `make synth` | +1,688 | 28 | |
+| S2 issue loop and bank state, whole design | `make synth` | +638 | 48 | `ref_sched_init_done_o` to `tc_bank_state_o` |
+| row hits, read queue, whole design | `make synth` | +2,097 | 20 | |
+| row hits, write queue, whole design | `make synth` | +1,706 | 27 | |
 | accounting order, unit | `make synth TOP=qdc_part_acct` | +1,609 | 18 | `ref_acct_block_i` to `vmin_member_q` |
-| accounting, other registers, whole design | `make synth` | +1,321 | 36 | |
-| ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,427, +2,774 | 10, 5 | |
-| ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,475, +2,147 | 10, 16 | |
+| accounting, other registers, whole design | `make synth` | +1,382 | 30 | |
+| ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,439, +2,774 | 9, 5 | |
+| ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,482, +2,085 | 10, 18 | |
 
 ### Layout and gate level
 
@@ -450,19 +451,13 @@ Targets:
   it worse: letting an urgent partition's PRE close a row protected for a non-urgent one (122 cycles), and giving
   the protected row's column command priority over other column commands (121 cycles), because the priority goes to
   the saturating partitions' requests ahead of the urgent reader's hits. Neither was kept.
-- The whole design fails 325 MHz before placement by 1,255 ps at 1,553 endpoints (`make synth`, RTL at the start of
-  this release), on the unbuffered fan-out of `phy_ready` into the 64 bank machines described in the synthesis
-  section. The fix, flattening the bank machines into the timing checker again or buffering that fan-out in the RTL,
-  has not been run. The row-miss grant and the counter preset have not been
-  synthesized as part of the whole design.
-- The whole design and the stage rows marked "whole design" have no synthesis figure on the current RTL. Their run
-  predates the row-miss grant, the counter preset and the gating of the chosen slots
-  by `phy_ready`, and it kept the bank machines as modules. Every unit row of the synthesis table is from this
-  release's RTL.
-- Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S2 44 in the
-  timing checker, S1b 44 in the scheduler and 50 in the whole design, S1a 38 to 39, the accounting unit 28 in its own run and 36 in the whole design,
-  the write queue 28 to 30), fanout buffers included, and every synthesis figure is before placement. The timing
-  checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank machines flattened into it.
+- The whole design's `make synth` run took the RTL before the floor's row-miss urgency was removed from the
+  accounting unit, so its accounting figures are not of the final RTL. The accounting unit's own run is.
+- Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
+  S2 48 in the whole design, S2 44 in the timing checker's run, S1b 44 in the scheduler's, S1a 38 to 39, the
+  accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
+  placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
+  machines flattened into it.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
   queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`,
   `qdc_part_order` and the front end have not been laid out to the end, so S1b and the accounting order have not
