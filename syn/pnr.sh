@@ -54,7 +54,9 @@ make "${flow_vars[@]}" synth
 # pins fit along the die edge. The pin placer needs about 0.1 um of edge per
 # pin on ASAP7. The edge gets 10% more, and the cell area 5% more for the tie
 # cells and buffers added later.
-utilization_limit=40
+# QDC_PNR_UTILIZATION lowers the limit for a unit whose router cannot clear
+# its congestion at 40%; the README names each run that used it and why.
+utilization_limit="${QDC_PNR_UTILIZATION:-40}"
 stat="$build/reports/$run/synth_stat.txt"
 read -r pins area < <(awk -v top="$top" '
   $0 == "=== " top " ===" { in_top = 1 }
