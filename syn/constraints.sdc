@@ -60,15 +60,32 @@ foreach port [all_outputs] {
   }
 }
 
+# PORT CLOCK
+# At the top level the flops on the far side of a unit's ports hang off the same
+# clock tree as its own flops. Port delays are therefore taken from the clock at
+# one of the unit's flops, so that once clocks are propagated the tree's
+# insertion delay applies to both ends of a port path. Taken from the clock
+# port, every port-fed flop of a deep tree fails hold by that delay. A clock
+# without flops (the virtual clock of a unit without a clock port) keeps its
+# ideal edge.
+proc reference_option {clock} {
+  set pins [all_registers -clock $clock -edge_triggered -clock_pins]
+  if {[llength $pins] == 0} {
+    return {}
+  }
+  return [list -reference_pin [lindex $pins 0]]
+}
+
 proc port_delays {clock period inputs outputs} {
   global input_max_fraction input_min_fraction output_max_fraction output_min_fraction
+  set reference [reference_option $clock]
   if {[llength $inputs] > 0} {
-    set_input_delay -clock $clock -max [expr {$period * $input_max_fraction}] $inputs
-    set_input_delay -clock $clock -min [expr {$period * $input_min_fraction}] $inputs
+    set_input_delay -clock $clock {*}$reference -max [expr {$period * $input_max_fraction}] $inputs
+    set_input_delay -clock $clock {*}$reference -min [expr {$period * $input_min_fraction}] $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock $clock -max [expr {$period * $output_max_fraction}] $outputs
-    set_output_delay -clock $clock -min [expr {$period * $output_min_fraction}] $outputs
+    set_output_delay -clock $clock {*}$reference -max [expr {$period * $output_max_fraction}] $outputs
+    set_output_delay -clock $clock {*}$reference -min [expr {$period * $output_min_fraction}] $outputs
   }
 }
 
@@ -83,8 +100,9 @@ port_delays pclk $pclk_period $apb_input $apb_output
 set ready_output_max_fraction 0.60
 set ready_ports [get_ports -quiet {s_axi_arready s_axi_awready s_axi_wready rd_part_ready* wr_part_ready*}]
 if {[llength $ready_ports] > 0} {
-  set_output_delay -clock clk -max [expr {$clk_period * $ready_output_max_fraction}] $ready_ports
-  set_output_delay -clock clk -min [expr {$clk_period * $output_min_fraction}] $ready_ports
+  set reference [reference_option clk]
+  set_output_delay -clock clk {*}$reference -max [expr {$clk_period * $ready_output_max_fraction}] $ready_ports
+  set_output_delay -clock clk {*}$reference -min [expr {$clk_period * $output_min_fraction}] $ready_ports
 }
 
 # CLOCK CROSSING
