@@ -222,8 +222,8 @@ async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=Fal
     The first window takes them, so every window of the test runs under one configuration. With logged, the
     command and response logs start before the first reset.
     """
-    from .env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, TopEnv
-    from .part_model import REG_PART_CFG0, REG_PART_COMMIT, AcctCfg, PartCfg
+    from .env import TopEnv
+    from .part_model import AcctCfg, PartCfg
 
     env = TopEnv(dut, config, seed)
     env.acct = acct or AcctCfg()
@@ -232,6 +232,21 @@ async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=Fal
         env.command_log = []
         env.response_log = []
     await env.start()
+    await configure(env)
+    if streams:
+        env.stream_map = {}
+        env.use_streams(env.stream_map)
+    return env
+
+
+async def configure(env):
+    """Writes the configuration, env.acct and env.parts, sets CTRL.ENABLE and waits for STATUS.INIT_DONE.
+
+    A core reset clears every register, so a test calls this again after one.
+    """
+    from .env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE
+    from .part_model import REG_PART_CFG0, REG_PART_COMMIT
+
     for addr, data in env.config.register_writes() + env.acct.register_writes():
         await env.reg_write(addr, data)
     for part, cfg in enumerate(env.parts):
@@ -245,10 +260,6 @@ async def start_env(dut, config=None, parts=None, acct=None, seed=1, streams=Fal
     while not await env.reg_read(REG_STATUS) & STATUS_INIT_DONE:
         assert env.cycle - first < 4000, "STATUS.INIT_DONE not set 4000 cycles after CTRL.ENABLE"
     env.last_progress = env.cycle
-    if streams:
-        env.stream_map = {}
-        env.use_streams(env.stream_map)
-    return env
 
 
 async def apb_transfer(env, addr, write=False, data=0):
