@@ -172,12 +172,13 @@ TESTS = {
     ],
     "test_init_state": [
         "test_init_state_mix",
+        "test_init_state_events",
     ],
 }
 
 # Tests run from several random initial states with the same stimulus, whose command and response logs must match.
 # The first state is the one every other test runs from, and its run keeps the test's own folder.
-INITIAL_STATE_TESTS = {"test_init_state_mix"}
+INITIAL_STATE_TESTS = {"test_init_state_mix", "test_init_state_events"}
 INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
