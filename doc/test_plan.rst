@@ -32,8 +32,9 @@ Top-level tests
 ---------------
 
 Each top-level test runs from one random initial state, whose Verilator seed follows ``QDC_SEED``.
-``test_init_state_mix`` runs its traffic from three random initial states on the same build, and every run must
-give the same command trace and the same responses, because no control flop may rely on its power-up value.
+``test_init_state_mix`` and ``test_init_state_events`` run their traffic from three random initial states on the
+same build, and every run must give the same command trace and the same responses, because no control flop may rely
+on its power-up value.
 
 ======================================================================= ===================================================================================================================================
 test                                                                    what it shows
@@ -128,6 +129,7 @@ test_phy_ready: ``test_phy_ready_random_*``                             six part
 test_phy_ready: ``test_phy_ready_single_low_*``                         one low cycle swept over the cycles after a refresh, a precharge before refresh and an RFM fall due, both refresh modes
 test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scrub write-back's WR dropped by phy_ready as a host write to its line arrives, host bytes land last, latency logged
 test_init_state: ``test_init_state_mix``                                six partitions' mixed traffic with partial writes, same-bank refresh, RFM, a floor, a ceiling, an ACT limit and scrub from three random initial states, the same commands in every cycle and the same B and R responses and data
+test_init_state: ``test_init_state_events``                             the mix with all-bank refresh and RFMab, phy_ready low in bursts, CTRL.ENABLE cleared and set under traffic, an APB reset in a register read, a core reset under traffic and a fatal PHY error at the end with SLVERR for every later request, from three random initial states, the same commands in every cycle and the same B and R responses and data
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches

@@ -111,11 +111,12 @@ build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a 
 compiled at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in
 `dv/top_access.vlt`. `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache
 packages first. A test listed as a known issue runs as an expected failure and does not fail CI. The top-level
-tests run with random initial values from one Verilator seed, and `test_init_state_mix` runs its traffic from three
-seeds on the same build and fails unless every run issues the same commands in the same cycles and gives the same
-B and R responses and data (see Known issues for what it leaves out). `make model` runs
-the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
-gate-level tests. None of these is part of CI.
+tests run with random initial values from one Verilator seed. `test_init_state_mix` and `test_init_state_events`
+run their traffic from three seeds on the same build, and each fails unless every run issues the same commands in
+the same cycles and gives the same B and R responses and data (see Known issues for what they leave out). The
+second adds all-bank refresh, `phy_ready` drops, a CTRL.ENABLE clear and set, an APB reset, a core reset and a fatal
+PHY error to the first's traffic. `make model` runs the ordering models with rumur, `make synth` runs synthesis on
+ASAP7, `make pnr` runs layout and `make gate` the gate-level tests. None of these is part of CI.
 
 The final `.ci/run` of this release passed on a clean clone in 69 minutes (4,121 s) on the machine's eight cores,
 which were shared with a whole-design synthesis, a layout run and the gate-level simulation. Lint, elaboration and
@@ -551,12 +552,27 @@ Verification:
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
-- Only `test_init_state_mix` compares initial states on the full-size build. On seed 1, run alone through the
-  runner of `make test-top`, its three runs issued the same 23,014 commands in the same cycles, 734 of them REFsb
-  and 47 RFMsb, beside scrub, and gave the same responses and data to 5,310 reads and 2,836 writes (990 partial).
-  Its one traffic mix uses same-bank refresh and has no core or APB reset, CTRL.ENABLE change, fatal PHY error or
-  `phy_ready` drop. Every other top-level test runs from one initial state, so a dependence on power-up values that
-  only those cases reach would not be seen.
+- Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
+  every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
+  coverage` (`QDC_COVERAGE=1`, `dv/test_runner.py::test_top_initial_state` alone), and both passed:
+
+  | test | commands, the same in every run | B and R handshakes, the same in every run | last cycle |
+  |---|---|---|---|
+  | `test_init_state_mix` | 22,440, of them 732 REFsb and 44 RFMsb | 5,204 reads and 2,773 writes (970 partial) | 19,183 |
+  | `test_init_state_events` | 10,316, of them 83 REFab and 9 RFMab | 2,473 R and 1,535 B | 11,298 |
+
+  The mix runs same-bank refresh with none of the events. The events case runs the mix's traffic with all-bank
+  refresh and RFMab and `phy_ready` low in 2,016 cycles (720 commands went in the first cycle after a low burst).
+  ENABLE is cleared by cycle 3,454 with 60 requests open and set again after 11 REFab on the idle controller. The
+  APB side is reset during a STATUS read and released by cycle 4,621. A core reset with 16 requests open ends in
+  cycle 5,692, and the controller is brought up again. A read burst due in cycle 11,159 goes missing with 15
+  requests open, and the 80 requests that follow get SLVERR.
+  Each event comes once and at one point of the traffic. The fatal error is only a missing burst, no reset or
+  ENABLE clear falls inside a bring-up, and same-bank refresh never meets the events, so a dependence on power-up
+  values that only those cases reach would not be seen. The mix's figures differ from the 23,014 commands recorded
+  on the RTL before the floor's row-miss urgency was removed. Its test file as it stood before the events case was
+  added gives the same command and response logs as the present one on the final RTL, so the difference does not
+  come from the test.
 - `make mutants` builds unit benches at -O0, so the register suite's base run and M29, whose killer runs the whole
   register suite before the RAM test that kills it, take the longest. Top-level mutant builds gain little from
   ccache, because each mutant's copy of the RTL has its own path.
