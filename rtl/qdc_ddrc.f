@@ -17,6 +17,7 @@ rtl/qdc_ecc_log.sv
 rtl/qdc_fe_read.sv
 rtl/qdc_fe_write.sv
 rtl/qdc_find_first.sv
+rtl/qdc_gf_dot.sv
 rtl/qdc_part_acct.sv
 rtl/qdc_part_credit.sv
 rtl/qdc_part_order.sv

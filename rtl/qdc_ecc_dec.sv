@@ -35,25 +35,21 @@ module qdc_ecc_dec
   gf_t [NUM_CW-1:0] syndrome2_s1;
 
   for (genvar cw = 0; cw < NUM_CW; cw++) begin : g_syndrome
-    gf_t [NUM_DEV-1:0] term1;
-    gf_t [NUM_DEV-1:0] term2;
+    qdc_gf_dot #(
+        .COUNT  (NUM_DEV),
+        .WEIGHTS(rs_syndrome_weights(1))
+    ) u_syndrome1 (
+        .symbols_i(symbol_s1[cw]),
+        .sum_o    (syndrome1_s1[cw])
+    );
 
-    for (genvar dev = 0; dev < NUM_DEV; dev++) begin : g_dev
-      localparam gf_t POWER1 = gf_alpha_pow(rs_position(dev));
-      localparam gf_t POWER2 = gf_alpha_pow(2 * rs_position(dev));
-
-      assign term1[dev] = gf_mul(symbol_s1[cw][dev], POWER1);
-      assign term2[dev] = gf_mul(symbol_s1[cw][dev], POWER2);
-    end
-
-    always_comb begin
-      syndrome1_s1[cw] = '0;
-      syndrome2_s1[cw] = '0;
-      for (int unsigned dev = 0; dev < NUM_DEV; dev++) begin
-        syndrome1_s1[cw] ^= term1[dev];
-        syndrome2_s1[cw] ^= term2[dev];
-      end
-    end
+    qdc_gf_dot #(
+        .COUNT  (NUM_DEV),
+        .WEIGHTS(rs_syndrome_weights(2))
+    ) u_syndrome2 (
+        .symbols_i(symbol_s1[cw]),
+        .sum_o    (syndrome2_s1[cw])
+    );
   end
 
   logic                                          valid_s1_q;

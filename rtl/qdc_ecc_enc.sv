@@ -25,29 +25,25 @@ module qdc_ecc_enc
   gf_t  [    NUM_CW-1:0] check_one_s1_q;
 
   for (genvar cw = 0; cw < NUM_CW; cw++) begin : g_check
-    gf_t [NUM_DATA_DEV-1:0] product_x;
-    gf_t [NUM_DATA_DEV-1:0] product_one;
+    gf_t [NUM_DATA_DEV-1:0] message_s1;
 
-    for (genvar dev = 0; dev < NUM_DATA_DEV; dev++) begin : g_dev
-      localparam gf_t WEIGHT_X = rs_check_weight(dev, 1'b1);
-      localparam gf_t WEIGHT_ONE = rs_check_weight(dev, 1'b0);
+    assign message_s1 = wq_enc_data_i.data[GF_W*NUM_DATA_DEV*cw+:GF_W*NUM_DATA_DEV];
 
-      assign product_x[dev] = gf_mul(
-          wq_enc_data_i.data[GF_W*(NUM_DATA_DEV*cw+dev)+:GF_W], WEIGHT_X
-      );
-      assign product_one[dev] = gf_mul(
-          wq_enc_data_i.data[GF_W*(NUM_DATA_DEV*cw+dev)+:GF_W], WEIGHT_ONE
-      );
-    end
+    qdc_gf_dot #(
+        .COUNT  (NUM_DATA_DEV),
+        .WEIGHTS(rs_check_weights(1'b1))
+    ) u_check_x (
+        .symbols_i(message_s1),
+        .sum_o    (check_x_s1[cw])
+    );
 
-    always_comb begin
-      check_x_s1[cw]   = '0;
-      check_one_s1[cw] = '0;
-      for (int unsigned dev = 0; dev < NUM_DATA_DEV; dev++) begin
-        check_x_s1[cw] ^= product_x[dev];
-        check_one_s1[cw] ^= product_one[dev];
-      end
-    end
+    qdc_gf_dot #(
+        .COUNT  (NUM_DATA_DEV),
+        .WEIGHTS(rs_check_weights(1'b0))
+    ) u_check_one (
+        .symbols_i(message_s1),
+        .sum_o    (check_one_s1[cw])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -5,6 +5,7 @@ package qdc_gf256;
   localparam logic [GF_W-1:0] GF_POLY_LOW = 8'h1D;  // x^8 + x^4 + x^3 + x^2 + 1
   localparam int unsigned GF_ORDER = 255;
   localparam int unsigned RS_N = 10;
+  localparam int unsigned RS_K = 8;
 
   typedef logic [GF_W-1:0] gf_t;
 
@@ -71,6 +72,24 @@ package qdc_gf256;
     logic [2*GF_W-1:0] remainder;
     remainder = rs_pow_remainder(rs_position(device));
     return coefficient_x ? remainder[GF_W+:GF_W] : remainder[0+:GF_W];
+  endfunction
+
+  function automatic gf_t [RS_K-1:0] rs_check_weights(bit coefficient_x);
+    gf_t [RS_K-1:0] weights;
+    for (int unsigned device = 0; device < RS_K; device++) begin
+      weights[device] = rs_check_weight(device, coefficient_x);
+    end
+    return weights;
+  endfunction
+
+  // SYNDROME WEIGHTS
+  // Syndrome j weighs device d by alpha^(j * position of d).
+  function automatic gf_t [RS_N-1:0] rs_syndrome_weights(int unsigned order);
+    gf_t [RS_N-1:0] weights;
+    for (int unsigned device = 0; device < RS_N; device++) begin
+      weights[device] = gf_alpha_pow(order * rs_position(device));
+    end
+    return weights;
   endfunction
 
 endpackage

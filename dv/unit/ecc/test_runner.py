@@ -15,6 +15,7 @@ BUILD = BUILD_ROOT / "unit_ecc"
 SOURCES = [
     RTL / "qdc_pkg.sv",
     RTL / "qdc_gf256.sv",
+    RTL / "qdc_gf_dot.sv",
     RTL / "qdc_ecc_enc.sv",
     RTL / "qdc_ecc_dec.sv",
     RTL / "qdc_phy_if.sv",
