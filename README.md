@@ -551,6 +551,16 @@ Verification:
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
+- The start-of-checks flop (`checks_on`, set by the first clock edge in reset) is written out in each of the 27
+  bound checkers, twice in `qdc_regs_checker` for its two clocks. We left it repeated, because a shared module
+  would shorten each checker by only about five lines, three of them the comment, and every unit bench that lists
+  its checker files (eight of them) would have to list the module too. A macro would hide a declaration.
+- The GF(2^8) weighted sum that the encoder and the decoder each wrote out is now `qdc_gf_dot`, with its weights from
+  `qdc_gf256`. eqy proved both units equivalent to their RTL before the move, with gold and gate read by
+  `read_slang`, run through `prep` and `flatten`, and matched by the `sat` strategy at depth 1 (`eqy -f -d
+  <folder> ecc_enc.eqy` and `eqy -j 2 -f -d <folder> ecc_dec.eqy`). All 1,206 partitions of the encoder and 1,514
+  of the decoder were proved. The two eqy scripts are not kept in the repository. The synthesis figures of
+  `qdc_ecc_enc` and `qdc_ecc_dec` were taken before the move and were not run again.
 - Only `test_init_state_mix` compares initial states on the full-size build. On seed 1, run alone through the
   runner of `make test-top`, its three runs issued the same 23,014 commands in the same cycles, 734 of them REFsb
   and 47 RFMsb, beside scrub, and gave the same responses and data to 5,310 reads and 2,836 writes (990 partial).
