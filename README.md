@@ -573,6 +573,16 @@ Verification:
   on the RTL before the floor's row-miss urgency was removed. Its test file as it stood before the events case was
   added gives the same command and response logs as the present one on the final RTL, so the difference does not
   come from the test.
+- The start-of-checks flop (`checks_on`, set by the first clock edge in reset) is written out in each of the 27
+  bound checkers, twice in `qdc_regs_checker` for its two clocks. We left it repeated, because a shared module
+  would shorten each checker by only about five lines, three of them the comment, and every unit bench that lists
+  its checker files (eight of them) would have to list the module too. A macro would hide a declaration.
+- The GF(2^8) weighted sum of the encoder and the decoder is shared in `qdc_gf_dot`, with its weights from
+  `qdc_gf256`. eqy proved both units equivalent to their RTL before the move, with gold and gate read by
+  `read_slang`, run through `prep` and `flatten`, and matched by the `sat` strategy at depth 1 (`eqy -f -d
+  <folder> ecc_enc.eqy` and `eqy -j 2 -f -d <folder> ecc_dec.eqy`). All 1,206 partitions of the encoder and 1,514
+  of the decoder were proved. The two eqy scripts are not kept in the repository. The synthesis figures of
+  `qdc_ecc_enc` and `qdc_ecc_dec` were taken before the move and were not run again.
 - `make mutants` builds unit benches at -O0, so the register suite's base run and M29, whose killer runs the whole
   register suite before the RAM test that kills it, take the longest. Top-level mutant builds gain little from
   ccache, because each mutant's copy of the RTL has its own path.
