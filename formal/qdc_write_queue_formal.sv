@@ -319,6 +319,44 @@ module qdc_write_queue_formal
     end
   end
 
+  // INDUCTION INVARIANTS
+  // A pick is in flight from its export until its WR issues or three cycles have passed. The
+  // last check ties the wrapper's own PHY and tracking models to the queue, so it has no twin
+  // in the checker.
+  logic [WQ_DEPTH-1:0] pick_in_flight[PICK_LAG];
+  logic [WQ_DEPTH-1:0] pick_any;
+  logic [WQ_DEPTH-1:0] pick_ready;
+  logic                wait_ok;
+  logic                pick_ok;
+  logic                sent_ok;
+  logic                model_ok;
+
+  always_comb begin
+    pick_any = u_dut.sched_valid_q;
+    for (int lag = 0; lag < PICK_LAG; lag++) begin
+      pick_in_flight[lag] = exported_q[lag];
+      for (int issued = 0; issued <= lag; issued++) begin
+        pick_in_flight[lag] &= ~wr_issued_q[issued];
+      end
+      pick_any |= pick_in_flight[lag];
+    end
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      pick_ready[entry] = u_dut.valid_q[entry] && !u_dut.wr_sent_q[entry]
+          && !u_dut.buf_read_q[entry] && u_dut.wait_q[entry] == '0
+          && (u_dut.full_q[entry] || u_dut.fill_done_q[entry])
+          && !(entry == WQ_SCRUB_IDX && u_dut.scrub_void_q);
+    end
+
+    wait_ok = !entry_tracked_q || !read_waits || u_dut.wait_q[tracked_entry_q][tracked_read_q];
+    pick_ok = (pick_any & ~pick_ready) == '0;
+    sent_ok = (u_dut.buf_read_q & ~u_dut.wr_sent_q) == '0
+        && (u_dut.wr_sent_q & ~(u_dut.full_q | u_dut.fill_done_q)) == '0
+        && !(u_dut.scrub_void_q && u_dut.wr_sent_q[WQ_SCRUB_IDX]);
+    model_ok = (data_due_q & ~(u_dut.valid_q & u_dut.wr_sent_q & ~u_dut.buf_read_q)) == '0
+        && (!entry_tracked_q || (read_tracked_q && u_dut.valid_q[tracked_entry_q]
+            && u_dut.addr_q[tracked_entry_q] == read_addr_q[tracked_read_q]));
+  end
+
   // PROPERTIES
   logic alloc_ok;
   logic free_ok;
@@ -341,6 +379,10 @@ module qdc_write_queue_formal
       wq_owner_invariant : assert (state_ok);
       wq_alloc_free_entry : assert (alloc_ok);
       wq_release_once : assert (free_ok && credit_ok);
+      wq_older_read_waits : assert (!READ_MODEL || wait_ok);
+      wq_wr_pick_ready : assert (!READ_MODEL || pick_ok);
+      wq_wr_sent_state : assert (!READ_MODEL || sent_ok);
+      wq_order_model : assert (!READ_MODEL || model_ok);
       wq_wr_after_older_rd : assert (!(READ_MODEL && entry_tracked_q && read_waits && wr_issue
                                        && wr_entry == tracked_entry_q));
     end
