@@ -28,6 +28,10 @@ module qdc_write_queue_checker
     input logic            [WQ_DEPTH-1:0] pred_valid_q,
     input logic            [WQ_DEPTH-1:0] full_q,
     input logic            [RQ_DEPTH-1:0] wait_q               [WQ_DEPTH],
+    input qdc_dram_addr_t                 addr_q               [WQ_DEPTH],
+    input logic            [RQ_DEPTH-1:0] rq_wq_pending_i,
+    input qdc_dram_addr_t                 rq_wq_addr_i         [RQ_DEPTH],
+    input qdc_wq_lookup_t                 wq_rq_lookup_o,
     input logic            [WQ_DEPTH-1:0] sched_valid_q,
     input logic                           install,
     input logic                           scrub_install,
@@ -258,6 +262,85 @@ module qdc_write_queue_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       sched_valid_q[e] |-> valid_q[e] && !wr_sent_q[e] && !pred_valid_q[e] && (wait_q[e] == '0));
   end
+
+  // WR ORDER
+  // A read is older than an entry if its lookup came no later than the entry's allocation
+  // and it has not been installed again since. A pick is in flight for the three cycles from
+  // S1a to the WR, unless the WR issues first or a fatal PHY error cancels it.
+  localparam int unsigned PICK_LAG = 3;
+
+  logic [RQ_DEPTH-1:0] read_older_q[WQ_DEPTH];
+  logic [RQ_DEPTH-1:0] read_install_onehot;
+  logic [RQ_DEPTH-1:0] read_waiting;  // pending and not forwarded by the last lookup
+  logic [WQ_DEPTH-1:0] pick_flight_q[PICK_LAG];
+  logic [WQ_DEPTH-1:0] pick_any;
+  logic [WQ_DEPTH-1:0] pick_ready;
+
+  always_comb begin
+    read_install_onehot = '0;
+    if (fe_rq_install_i.valid) begin
+      read_install_onehot[fe_rq_install_i.idx] = 1'b1;
+    end
+
+    read_waiting = rq_wq_pending_i;
+    if (wq_rq_lookup_o.valid && wq_rq_lookup_o.forwarded) begin
+      read_waiting[wq_rq_lookup_o.idx] = 1'b0;
+    end
+
+    pick_any = sched_valid_q;
+    for (int lag = 0; lag < PICK_LAG; lag++) begin
+      pick_any |= pick_flight_q[lag];
+    end
+    for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+      pick_ready[entry] = valid_q[entry] && !wr_sent_q[entry] && !buf_read_q[entry]
+          && (wait_q[entry] == '0) && (full_q[entry] || fill_done_q[entry])
+          && !(entry == WQ_SCRUB_IDX && scrub_void_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_older_q  <= '{default: '0};
+      pick_flight_q <= '{default: '0};
+    end else begin
+      for (int entry = 0; entry < WQ_DEPTH; entry++) begin
+        if (alloc_onehot[entry]) begin
+          read_older_q[entry] <= '1;
+        end else begin
+          read_older_q[entry] <= read_older_q[entry] & ~read_install_onehot;
+        end
+      end
+      pick_flight_q[0] <= sched_valid_q & ~wr_issue_onehot & ~{WQ_DEPTH{phy_fatal_i}};
+      for (int lag = 1; lag < PICK_LAG; lag++) begin
+        pick_flight_q[lag] <= pick_flight_q[lag-1] & ~wr_issue_onehot & ~{WQ_DEPTH{phy_fatal_i}};
+      end
+    end
+  end
+
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : gen_order
+    logic [RQ_DEPTH-1:0] wait_missing;
+
+    always_comb begin
+      for (int read = 0; read < RQ_DEPTH; read++) begin
+        wait_missing[read] = read_older_q[e][read] && read_waiting[read]
+            && (rq_wq_addr_i[read] == addr_q[e]) && !wait_q[e][read];
+      end
+    end
+
+    a_older_read_waits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+      valid_q[e] |-> (wait_missing == '0))
+    else $error("entry %0d does not wait for older reads %h", e, wait_missing);
+  end
+
+  a_wr_pick_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    (pick_any & ~pick_ready) == '0);
+
+  a_wr_sent_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    ((buf_read_q & ~wr_sent_q) == '0) && ((wr_sent_q & ~(full_q | fill_done_q)) == '0)
+        && !(scrub_void_q && wr_sent_q[WQ_SCRUB_IDX]));
 
   // FORWARD SHADOW
   // Reads matched at lookup are tracked here from the ports alone, to check that each is
