@@ -85,10 +85,11 @@ relocate:
 mutants:
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
-# SymbiYosys proofs in formal/, one sby task and one line per property.
+# SymbiYosys proofs in formal/, one sby task and one line per property. FORMAL_PROPERTIES
+# names the properties to run, all of them when empty.
 FORMAL_JOBS ?= $(JOBS)
 formal:
-	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS)
+	$(PYTHON) formal/run_formal.py --jobs $(FORMAL_JOBS) $(FORMAL_PROPERTIES)
 
 model:
 	$(MAKE) -C model BUILD=$(CURDIR)/build/model model counterexamples
