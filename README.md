@@ -195,7 +195,9 @@ result and run time. Each property is an immediate assertion in a wrapper of its
 concurrent SVA in a bound checker, so it also runs in every simulation. A property that is not proved or bounded
 fails the target, except those listed as known issues of `formal/run_formal.py` (none at present). The times below
 are from the `make formal` step of the `.ci/run` of this release, with six jobs beside lint and elaboration on a
-loaded machine, and the 26 properties took 100 s of wall time.
+loaded machine, and the 26 properties took 100 s of wall time while the WR order was still a bounded run. The three
+write-queue rows come from a later run of `make formal FORMAL_JOBS=1 FORMAL_PROPERTIES="wq_alloc_free_entry
+wq_release_once wq_wr_after_older_rd"` on a machine loaded with other runs, which took 50 s for the three.
 
 | property | unit and size | result | time |
 |---|---|---|---|
@@ -222,9 +224,9 @@ loaded machine, and the 26 properties took 100 s of wall time.
 | with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 11 s |
 | the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 19 s |
 | reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 26 s |
-| a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 10 s |
-| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 10 s |
-| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | bounded, depth 16 | 34 s |
+| a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 9 s |
+| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 14 s |
+| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | proved | 27 s |
 
 Every assumption of a wrapper constrains only the unit's environment and gives its reason. The ones that the
 proofs above rest on are:
@@ -249,8 +251,23 @@ The register-crossing proofs found a fault in the crossing as it was: after a re
 stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
 own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
 all three properties are proved. The write-queue proofs use the reduced build (`QDC_REDUCED`, 16 entries), where
-the ownership properties are proved by induction and a bounded run fills the queue from reset in 18 cycles. The
-pick proof wraps `qdc_sched_select` and `qdc_sched_pick` with a copy of the scheduler's read-queue column path
+all three properties are proved by induction. The induction step of the WR order needs four more invariants, which the same
+run proves as assertions of the wrapper:
+
+- `wq_older_read_waits` keeps the tracked read in the tracked entry's wait row while the read waits for its RD.
+- `wq_wr_pick_ready` holds for an exported entry and for one picked in the three cycles before its WR. Such an
+  entry is live, has neither sent its WR nor had its data read, has an empty wait row, and is full or filled.
+- `wq_wr_sent_state` says that data is read only after the WR, that a WR goes only from a full or filled entry, and
+  that a dropped scrub write-back never sends its WR.
+- `wq_order_model` ties the wrapper's own models to the queue. The PHY model reads data only of an entry whose WR
+  is sent, and a tracked entry is live and of the tracked read's line.
+
+The first three are also concurrent SVA in the write queue's checker (`a_older_read_waits`, for every entry and
+every older read of its line, `a_wr_pick_ready` and `a_wr_sent_state`), so they run in every simulation. The fourth
+speaks only of the wrapper's registers, so it has no checker twin. With the wait-row check taken out of the export,
+on a copy of the RTL, the induction step fails `wq_wr_pick_ready`, and a bounded run fails it at step 4.
+
+The pick proof wraps `qdc_sched_select` and `qdc_sched_pick` with a copy of the scheduler's read-queue column path
 (partition order flop, both partition choices and the S2 flop), so it does not cover the write queue, the scrub
 pick or the bank unit's own column bounds, which arrive as inputs. Its checker on `qdc_scheduler` takes read mode
 only, where the write queue has no column candidate.
@@ -516,8 +533,7 @@ Verification:
   cores, and 45 minutes on six cores for the release before. On two cores it took 83 minutes before the last tests
   of this release were added, within the aim of about 90 minutes, and the final state's two-core time is an
   estimate near 90 minutes (see Running the checks).
-- Formal: the WR order of the write queue is bounded at depth 16 of the reduced build, and the progress bounds are
-  bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
+- Formal: the progress bounds are bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
   a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports. A row's count is
   its entry's count when it is in the table and the smallest count otherwise, whichever entry was replaced, and the
