@@ -433,18 +433,18 @@ requires the same of the netlist.
 
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
-| reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 7 s each | pass, same commands |
+| reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
+| netlist of 513,604 cells, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
 | netlist of 517,676 cells, `make gate` | this release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
 | netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-The netlist of this release was synthesized by `make gate-synth` in 1 hour 26 minutes on a shared machine, from the
-RTL before the floor's row-miss urgency was removed from the accounting unit. `make gate` then ran in 41 minutes
-with its RTL half on the final RTL of this release, and all six tests passed. The netlist issued the same commands
-in the same cycles as both RTL runs (`test_netlist_matches_rtl`), and the reset test saw every control output known
-(73 s). Because the netlist still holds the removed rule and matched the final RTL in every cycle, the rule changed
-no command of this traffic. The netlist of the start of this release passed the same tests except
-the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
+The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, and
+`make gate` then ran in 44 minutes. All six tests passed. The netlist issued the same commands in the same cycles as
+both RTL runs (`test_netlist_matches_rtl`), and the reset test saw every control output known (85 s). An earlier
+netlist of this release, synthesized before the floor's row-miss urgency was removed from the accounting unit, had
+already matched the final RTL in every cycle, so that rule changed no command of this traffic. The netlist of the
+start of this release passed the same tests except the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
 
 The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
 count. The unused nibbles of the write queue's progress count were not held at zero in the reduced build, so the
@@ -483,8 +483,6 @@ Targets:
   pass, `qdc_part_order` was stopped in that pass, and the others were stopped earlier or not started, for lack of
   time. The read queue's layout keeps 794 maximum-slew violations that the flow's repair step did not buffer. The
   scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
-- The gate-level netlist was synthesized from the RTL before the floor's row-miss urgency was removed, so the
-  accounting unit of the simulated netlist is not the final one. The other units' RTL is the same.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
   scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
   batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
