@@ -7,13 +7,16 @@ relocate: gives a row whose text moved the line where its text now stands, when 
           in its file. A row whose text is gone leaves the table and one row of its class is drawn in its unit.
 run:      applies each row whose unit is enabled to a copy of rtl/, runs its test with QDC_RTL_DIR pointing at
           the copy, and fails when a mutant survives without a waiver or does not build. A row whose test is an
-          eqy run is a proof of equivalence and passes only when eqy proves it.
+          eqy run is a proof of equivalence and passes only when eqy proves it. Once a row's verdict is decided,
+          its folder under build/mutants keeps only the files of KEPT_FILES.
 """
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -29,6 +32,11 @@ BUILD = ROOT / "build" / "mutants"
 FIELDS = ["id", "unit", "file", "line", "class", "old", "new", "test", "waiver"]
 TOP_RUNNER = "dv/test_runner.py"
 TOP_EXECUTABLE = "qdc_ddrc"
+
+# Files left in a run's folder once its verdict is decided: the command's output and the command, each top-level
+# test's cocotb log and every results file. The RTL copy and the simulator build go, which take about
+# 300 MB in a top-level run.
+KEPT_FILES = ("test.log", "command.txt", "sim.log", "results*.xml")
 
 # Compiler speed settings of the mutant builds. The Verilator flags and defines stay those of the test runners.
 # Unoptimized code compiles about three times faster, and the killer tests are short.
@@ -270,6 +278,27 @@ def apply(row, work, number=None):
     target.write_text("".join(lines))
 
 
+def record_command(work, settings, command):
+    """Appends the command and the environment it adds to the run's command.txt."""
+    assignments = " ".join(f"{name}={shlex.quote(value)}" for name, value in settings.items())
+    with open(work / "command.txt", "a") as handle:
+        handle.write(f"cd {shlex.quote(str(ROOT))} && {assignments} bash -c {shlex.quote(command)}\n")
+
+
+def trim(work):
+    """Deletes every file of a decided run's folder but those of KEPT_FILES, and the folders left empty."""
+    for folder, subfolders, files in os.walk(work, topdown=False):
+        for name in files:
+            if not any(fnmatch.fnmatch(name, pattern) for pattern in KEPT_FILES):
+                os.unlink(os.path.join(folder, name))
+        for name in subfolders:
+            path = os.path.join(folder, name)
+            if os.path.islink(path):
+                os.unlink(path)
+            elif not os.listdir(path):
+                os.rmdir(path)
+
+
 def failure_reason(work, logs):
     """First testbench assertion, scoreboard mismatch, watchdog or checker message in the logs."""
     pattern = re.compile(r"AssertionError: .*|\w*Mismatch: .*|SimTimeoutError.*|Assertion failed.*|%Error: .*")
@@ -329,9 +358,9 @@ def unit_verdict(work, output):
     return None, ""
 
 
-def copy_env(work):
-    return dict(os.environ, QDC_RTL_DIR=str(work / "rtl"), QDC_BUILD_DIR=str(work / "sim"),
-                QDC_FILELIST=str(work / "rtl" / "qdc_ddrc.f"))
+def copy_settings(work):
+    return {"QDC_RTL_DIR": str(work / "rtl"), "QDC_BUILD_DIR": str(work / "sim"),
+            "QDC_FILELIST": str(work / "rtl" / "qdc_ddrc.f")}
 
 
 def run_base(commands, name, timeout, workers):
@@ -339,9 +368,11 @@ def run_base(commands, name, timeout, workers):
     that fails here would count any mutant as killed. Returns the failed commands."""
     work = BUILD / name
     apply(None, work)
-    env = dict(copy_env(work), **compile_env(workers))
+    settings = dict(copy_settings(work), **compile_env(workers))
     failed = []
     for command in commands:
+        record_command(work, settings, command)
+        env = dict(os.environ, **settings)
         try:
             result = subprocess.run(["bash", "-c", command], cwd=ROOT, env=env,
                                     capture_output=True, text=True, timeout=timeout)
@@ -352,7 +383,7 @@ def run_base(commands, name, timeout, workers):
         except subprocess.TimeoutExpired:
             failed.append(command)
         # Later top-level commands reuse the build.
-        env["QDC_REUSE_BUILD"] = "1"
+        settings["QDC_REUSE_BUILD"] = "1"
     return failed
 
 
@@ -371,13 +402,16 @@ def run_one(row, timeout, workers):
         return ("line gone" if where == "gone" else "ambiguous"), "run scripts/mutants.py relocate"
     work = BUILD / row["id"]
     apply(row, work, number)
-    env = dict(copy_env(work), **compile_env(workers))
     # A cocotb run stops at its first failed test, which is all the verdict reads.
-    env["COCOTB_MAX_FAILURES"] = "1"
+    settings = dict(copy_settings(work), **compile_env(workers), COCOTB_MAX_FAILURES="1")
+    record_command(work, settings, row["test"])
+    env = dict(os.environ, **settings)
     try:
         result = subprocess.run(["bash", "-c", row["test"]], cwd=ROOT, env=env,
                                 capture_output=True, text=True, timeout=timeout)
-    except subprocess.TimeoutExpired:
+    except subprocess.TimeoutExpired as expired:
+        # The output of a time-out comes as bytes, whatever text says.
+        (work / "test.log").write_bytes((expired.stdout or b"") + (expired.stderr or b""))
         return "time-out", ""
     output = result.stdout + result.stderr
     (work / "test.log").write_text(output)
@@ -473,12 +507,15 @@ def run(args):
                     failed = run_base(commands, name, args.timeout, args.jobs)
                 except (OSError, subprocess.SubprocessError) as error:
                     failed = [f"{command} ({error})" for command in commands]
+                # Mutants take only the compiler cache from a base run, never its folder.
+                trim(BUILD / name)
                 with ready:
                     base_failed.extend(failed)
                     done[item] = True
                     ready.notify_all()
                 continue
             outcome, detail = run_one(item, args.timeout, args.jobs)
+            trim(BUILD / item["id"])
             with ready:
                 results[item["id"]] = (outcome, detail)
                 print(f"{item['id']} {item['unit']} {outcome}{describe(item, outcome, detail)}", flush=True)
