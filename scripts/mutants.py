@@ -253,10 +253,11 @@ def compile_env(workers):
     build_jobs = max(2, len(os.sched_getaffinity(0)) // workers)
     env = {"MAKEFLAGS": MUTANT_OPT, "QDC_BUILD_JOBS": os.environ.get("QDC_BUILD_JOBS", str(build_jobs))}
     if shutil.which("ccache"):
-        # Only the generated files a mutant changes compile again, so every mutant shares one cache.
-        env.update(OBJCACHE="ccache", CCACHE_DIR=os.environ.get("CCACHE_DIR", str(BUILD / "ccache")),
-                   CCACHE_NOHASHDIR="true", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime",
-                   CCACHE_MAXSIZE="8G")
+        # Only the generated files a mutant changes compile again, so every mutant shares one cache. The cache is
+        # kept in build/ whatever CCACHE_DIR says, so that it needs no home folder, the free-space check counts it
+        # and its size limit never trims another cache.
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(BUILD / "ccache"), CCACHE_MAXSIZE="1G",
+                   CCACHE_NOHASHDIR="true", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime")
     return env
 
 
