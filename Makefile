@@ -10,9 +10,15 @@ export OPENBLAS_NUM_THREADS ?= 1
 
 .PHONY: ci lint elab test test-unit test-top coverage mutants formal model synth pnr pnr-summary gate gate-synth clean
 
+# Free space in GB that a run needs in the file system of build/, from the peaks given in the README
+CI_DISK_GB = 5
+COVERAGE_DISK_GB = 2.5
+MUTANTS_DISK_GB = 2
+
 # Lint, elaboration and the proofs go first. The mutants then run beside the coverage run, on half as many jobs,
 # so that they fill the cores the coverage run leaves idle while its model builds and while its last tests end.
 ci:
+	$(PYTHON) scripts/free_space.py $(CI_DISK_GB) "make ci"
 	$(MAKE) --no-print-directory -j3 lint elab formal
 	$(MAKE) --no-print-directory -j2 coverage mutants
 
@@ -62,6 +68,7 @@ COVERAGE_JOBS ?= $(JOBS)
 # The report runs even when a test fails, and the target then fails. build/coverage/times.xml gives each test's
 # time, from which `python3 scripts/longest_first.py build/coverage/times.xml` writes scripts/test_times.tsv.
 coverage:
+	$(PYTHON) scripts/free_space.py $(COVERAGE_DISK_GB) "make coverage"
 	if [ -d build/coverage ]; then find build/coverage \( -name 'coverage*.dat' -o -name 'results*.xml' \) -delete; fi
 	mkdir -p build/coverage
 	status=0; \
@@ -83,6 +90,7 @@ relocate:
 # Mutants run at once, half as many as there are cores (two to four) unless MUTANT_JOBS says. A top-level mutant builds its
 # simulator on its share of the cores.
 mutants:
+	$(PYTHON) scripts/free_space.py $(MUTANTS_DISK_GB) "make mutants"
 	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
 
 # SymbiYosys proofs in formal/, one sby task and one line per property.
