@@ -117,6 +117,10 @@ B and R responses and data (see Known issues for what it leaves out). `make mode
 the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make gate` the
 gate-level tests. None of these is part of CI.
 
+On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB, and `make ci` left about 1.8 GB
+in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
+less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
+
 The final `.ci/run` of this release passed on a clean clone in 69 minutes (4,121 s) on the machine's eight cores,
 which were shared with a whole-design synthesis, a layout run and the gate-level simulation. Lint, elaboration and
 the 26 proofs took 3 minutes, the coverage run's 221 tests 44 minutes, and `make mutants` ended 22 minutes after
@@ -284,14 +288,15 @@ one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
 
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
 `scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. Unit benches and top-level simulators
-are built at -O0 through ccache, with the Verilator flags and defines of their runners, and every killer, unit and
-top-level, must first pass on the unchanged design. A mutant's cocotb run stops at its first failed test. A mutant
-counts as killed only when its results show a failed check: a testbench assert or model mismatch, a cocotb or APB
-PREADY watchdog, the APB host's PSLVERR check or a bound assertion. A build error, a missing file, a testbench crash
-or a wall-clock time-out fails the run and is never a kill. After RTL edits, `make relocate` moves each row to the
-line where its text now stands when that text appears exactly once in its file, and replaces a row whose line is
-gone with one row of the same class drawn in its unit. `make mutants` fails on a row whose text is neither at its
-line nor unique in its file.
+are built at -O0 through ccache, whose cache is kept in `build/mutants/ccache` and limited to 1 GB, with the
+Verilator flags and defines of their runners, and every killer, unit and top-level, must first pass on the unchanged
+design. A mutant's cocotb run stops at its first failed test. A mutant counts as killed only when its results show a
+failed check: a testbench assert or model mismatch, a cocotb or APB PREADY watchdog, the APB host's PSLVERR check or
+a bound assertion. A build error, a missing file, a testbench crash or a wall-clock time-out fails the run and is
+never a kill. Once a row's verdict is decided, its folder in `build/mutants` keeps only its command, its output and
+its cocotb logs and results. After RTL edits, `make relocate` moves each row to the line where its text now stands
+when that text appears exactly once in its file, and replaces a row whose line is gone with one row of the same
+class drawn in its unit. `make mutants` fails on a row whose text is neither at its line nor unique in its file.
 
 The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved equivalent and one is waived:
 
