@@ -18,6 +18,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -364,6 +365,20 @@ def copy_settings(work):
             "QDC_FILELIST": str(work / "rtl" / "qdc_ddrc.f")}
 
 
+def run_command(command, env, timeout):
+    """Runs a shell command in its own process group. A time-out stops the whole group, so no simulator outlives
+    its folder, and raises subprocess.TimeoutExpired with the output so far."""
+    process = subprocess.Popen(["bash", "-c", command], cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.PIPE, text=True, start_new_session=True)
+    try:
+        stdout, stderr = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        stdout, stderr = process.communicate()
+        raise subprocess.TimeoutExpired(command, timeout, output=stdout, stderr=stderr)
+    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+
+
 def run_base(commands, name, timeout, workers):
     """Builds the unchanged design with the mutant compiler settings and runs the killer commands on it. A killer
     that fails here would count any mutant as killed. Returns the failed commands."""
@@ -375,8 +390,7 @@ def run_base(commands, name, timeout, workers):
         record_command(work, settings, command)
         env = dict(os.environ, **settings)
         try:
-            result = subprocess.run(["bash", "-c", command], cwd=ROOT, env=env,
-                                    capture_output=True, text=True, timeout=timeout)
+            result = run_command(command, env, timeout)
             with open(work / "test.log", "a") as log:
                 log.write(result.stdout + result.stderr)
             if result.returncode != 0:
@@ -408,11 +422,9 @@ def run_one(row, timeout, workers):
     record_command(work, settings, row["test"])
     env = dict(os.environ, **settings)
     try:
-        result = subprocess.run(["bash", "-c", row["test"]], cwd=ROOT, env=env,
-                                capture_output=True, text=True, timeout=timeout)
+        result = run_command(row["test"], env, timeout)
     except subprocess.TimeoutExpired as expired:
-        # The output of a time-out comes as bytes, whatever text says.
-        (work / "test.log").write_bytes((expired.stdout or b"") + (expired.stderr or b""))
+        (work / "test.log").write_text((expired.stdout or "") + (expired.stderr or ""))
         return "time-out", ""
     output = result.stdout + result.stderr
     (work / "test.log").write_text(output)
