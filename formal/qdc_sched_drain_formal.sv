@@ -23,6 +23,7 @@ module qdc_sched_drain_formal
 
   logic write_mode;
   logic write_hold;
+  logic write_lag_exempt;
 
   qdc_sched_drain u_dut (
       .clk_i                    (clk_i),
@@ -42,7 +43,8 @@ module qdc_sched_drain_formal
       .rd_issued_i              (rd_issued_i),
       .wr_issued_i              (wr_issued_i),
       .write_mode_o             (write_mode),
-      .write_hold_o             (write_hold)
+      .write_hold_o             (write_hold),
+      .write_lag_exempt_o       (write_lag_exempt)
   );
 
   // RESET

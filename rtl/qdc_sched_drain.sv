@@ -19,7 +19,8 @@ module qdc_sched_drain
     input  logic                rd_issued_i,
     input  logic                wr_issued_i,
     output logic                write_mode_o,
-    output logic                write_hold_o                // no WR candidates this cycle
+    output logic                write_hold_o,               // no WR candidates this cycle
+    output logic                write_lag_exempt_o          // batch writes outside the lag hold
 );
 
   logic                write_mode_q;
@@ -139,6 +140,21 @@ module qdc_sched_drain
     end
   end
 
+  // LAG EXEMPTION
+  // An urgent read cannot end a batch entered at WM_HIGH before MIN_WR_BATCH WRs, so until then
+  // the batch's writes leave the lag hold. A batch of held writes would otherwise wait for the
+  // hold to lift, and the urgent read with it.
+  logic write_lag_exempt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_lag_exempt_q <= 1'b0;
+    end else begin
+      write_lag_exempt_q <= write_mode_q && urgent_read_s1a_i && !min_batch_done;
+    end
+  end
+
   assign write_mode_o = write_mode_q;
+  assign write_lag_exempt_o = write_lag_exempt_q;
 
 endmodule

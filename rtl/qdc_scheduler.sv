@@ -81,6 +81,7 @@ module qdc_scheduler
   // DIRECTION
   logic write_mode;
   logic write_hold;
+  logic write_lag_exempt;
   logic rq_host_pending_s1a;
   logic rq_row_has_s1a;
   logic wq_row_has_s1a;
@@ -108,7 +109,8 @@ module qdc_scheduler
       .rd_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD),
       .wr_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR),
       .write_mode_o             (write_mode),
-      .write_hold_o             (write_hold)
+      .write_hold_o             (write_hold),
+      .write_lag_exempt_o       (write_lag_exempt)
   );
 
   assign sched_acct_write_mode_o = write_mode;
@@ -274,6 +276,10 @@ module qdc_scheduler
       .urgent_pending_s1a_o  (rq_urgent_pending_s1a)
   );
 
+  logic [NUM_PART-1:0] wq_lag_held;
+
+  assign wq_lag_held = (wq_sched_force_write_i || write_lag_exempt) ? '0 : part_order_i.lag_held;
+
   qdc_sched_select #(
       .DEPTH      (WQ_DEPTH),
       .WRITE_QUEUE(1'b1)
@@ -288,7 +294,7 @@ module qdc_scheduler
       .part_capped_i         (part_order_i.capped),
       .part_act_limited_i    (part_order_i.act_limited),
       .part_urgent_i         (part_order_i.urgent),
-      .part_lag_held_i       (wq_sched_force_write_i ? '0 : part_order_i.lag_held),
+      .part_lag_held_i       (wq_lag_held),
       .bank_col_ok_i         (bank_wr_ok & ~{NUM_BANK{write_hold}}),
       .bank_act_ok_i         (bank_act_ok),
       .bank_reserved_act_ok_i(wq_bank_reserved_act_ok),
