@@ -144,7 +144,9 @@ queue forces it. While reads wait, WM_HIGH starts a batch only after a read phas
 keeps a saturating write stream from taking every turn. Writes left below WM_HIGH get a batch after a read phase of
 2 x WM_HIGH RDs, and that batch runs past WM_LOW, so a saturating read stream cannot hold them for good. A batch
 ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. A batch entered at
-WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it.
+WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it. Until it has, its writes are outside the
+lag hold. Otherwise a batch whose writes belong mostly to held partitions waits for the hold to lift, and the urgent
+read waits with it.
 
 Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
 picks rather than issued commands:
@@ -316,8 +318,10 @@ window-end pulse that applies staged configuration in the register file. The ord
   compare, because its virtual time may have moved on since the minimum was taken, and the hold is registered
   together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
   ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
-  ``wq_sched_force_write`` is high, every write. A held PRE still goes to a bank with live hits of either queue,
-  because there ``bank_pre_ok`` means the hit streak reached HIT_CAP and those hits wait for the bank to close.
+  ``wq_sched_force_write`` is high, every write. The drain unit's ``write_lag_exempt_o`` frees every write in the
+  same way while an urgent read waits on a batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one
+  cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
+  the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual
   time, then lower partition number. In the next cycle each partition's position is the count of partitions before
   it, and the order vector is registered together with the urgent bits it was built from. The scheduler therefore

@@ -531,6 +531,8 @@ issue. These never wait on the hold:
 - the ACT of a request whose PRE has issued, while the bank is reserved for it (see Row misses),
 - every write while write mode is forced because a read waits on a write entry whose older entry of the same line
   has not yet sent its WR,
+- every write while a read of an urgent partition waits on a batch that started at WM_HIGH and has not yet sent
+  MIN_WR_BATCH WRs,
 - the scrub read and the scrub write-back,
 - commands on the maintenance lane and idle-timeout precharges.
 
