@@ -182,8 +182,6 @@ INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_isolation_same_bank_refresh":
-        "in same-bank refresh mode the 10% reader's p99 read latency under load is 113 cycles against a bound of 83.5",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]
