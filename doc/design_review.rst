@@ -73,9 +73,11 @@ DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split
                                                                                                                              S1b +525 ps at depth 49, the design's worst
                                                                                                                              path.
 DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
-       isolation tail fails.                                            without a read of an urgent partition go first.      and ``test_isolation_all_bank_refresh``;
-                                                                                                                             the same-bank figure misses the target
-                                                                                                                             (README known issues)
+       isolation tail fails.                                            without a read of an urgent partition go first. The  and ``test_isolation_all_bank_refresh``; the
+                                                                        writes of a batch that an urgent read waits on are   same-bank figure meets the target with 82
+                                                                        outside the lag hold until the batch has sent        cycles against 83.5, and was 113 before the
+                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes lag-hold exemption (README). The exemption
+                                                                        took up to 124 cycles for their 8 WRs.               has no directed test.
 DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            unit: the DR-13 case of
        RAM's event queue.                                                                                                    ``dv/unit/tracker``; top:
                                                                                                                              ``test_act_burst_after_refresh``
@@ -189,7 +191,7 @@ TR-5   A capped partition's four partial writes hold fill      high     An entry
 TR-6   Same-bank refresh under load. Every set is postponed to high     A set at its budget is refreshed at its own slot, j  unit: the same-bank tests in
        POSTPONE_MAX, one tREFI tick makes all eight urgent              x tREFI / 8 after the common tick, before the next   ``dv/unit/ecc/test_refresh.py``; top:
        together and all 64 banks are blocked at once. The               tick makes it urgent, so one set is blocked at a     ``test_refresh_postponed_same_bank``; the
-       isolation tail fails as in DR-12.                                time. In all-bank mode the ranks are tREFI / 2       isolation target is still missed
+       isolation tail fails as in DR-12.                                time. In all-bank mode the ranks are tREFI / 2       isolation target is met (DR-12)
                                                                         apart.
 TR-7   A core reset a few cycles after an RD. The burst        medium   Read bursts are checked from the first RD after a    unit:
        arrives after the reset has ended, none is due, so               core reset, so a stale burst is dropped without an   ``test_phy_fatal_early_and_unexpected``;

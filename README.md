@@ -160,16 +160,43 @@ section, and the test logs what each read above the 99th percentile waited for.
 |---|---|---|
 | row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.394/0.394, 0.301/0.300, 0.203/0.203, 0.102/0.103 |
 | row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.393/0.391, 0.303/0.304, 0.203/0.203, 0.102/0.102 |
-| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 113 cycles |
-| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 137 cycles |
+| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 82 cycles |
+| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 136 cycles |
 
-The row-miss grant brought the weight-1 partition from 0.090/0.094 and 0.094/0.093 into its band, because a PRE
-issued for a partition's row miss is now followed by that partition's own ACT. It raised the same-bank isolation
-figure from 84 to 113 cycles. Each of the seven same-bank reads above the 99th percentile waited 116 to 178 cycles
-through a write batch of 6 to 12 WRs, and six of them also behind another partition's row in their bank.
+The two isolation figures come from the `make test-top` runner (`dv/test_runner.py`, without coverage) on the final
+RTL, which gave the fairness and throughput figures of this section unchanged. The row-miss grant brought the
+weight-1 partition from 0.090/0.094 and 0.094/0.093 into its band, because a PRE issued for a partition's row miss
+is now followed by that partition's own ACT. It raised the same-bank isolation figure from 84 to 113 cycles.
+
+We traced the 113-cycle run to see what the seven reads above its 99th percentile waited on. Each cycle of a read's
+wait, from its AR handshake to its RD, was given to one cause from the slot-interface trace and the partition order
+and direction sampled at the top level, and the RD to R time is listed on its own. Six of the seven reads fell in
+one of two write batches that took 87 and 124 cycles for their 8 WRs. Four in five or more of the queued writes
+(counted from the handshakes and WRs of the trace) then belonged to partitions 2 and 3, which the lag hold stopped,
+and the urgent reader could not end a batch before MIN_WR_BATCH WRs. In two of the reads the reader's own row,
+opened just before the batch, passed the grant's lapse during it and was closed by a write's PRE. The reader was
+urgent in 99% of those cycles and never ACT-limited.
+
+| cause | reads, 113-cycle RTL | cycles | reads, final RTL | cycles |
+|---|---|---|---|---|
+| write mode | 7 | 686 | 7 | 173 |
+| a protected row of another partition | 4 | 21 | 6 | 201 |
+| another partition's row, no longer protected | 3 | 30 | 3 | 8 |
+| refresh of its bank | 2 | 63 | 1 | 43 |
+| its own row miss, from a closed bank to its RD | 7 | 112 | 7 | 90 |
+| RD to R | 7 | 98 | 7 | 137 |
+| total (reads above the 99th percentile) | 7 | 1,010 | 7 | 652 |
+
+ACT limits, tFAW and the read queue's pick order are not separated in the table. No ACT limit was in force, and
+every RD followed its ACT within 10 cycles, except one whose row a refresh closed first. The final RTL takes a
+batch's writes out of the lag hold while an urgent read waits for the batch's MIN_WR_BATCH WRs, which brought the
+figure to 82 cycles. Its seven reads above the 99th percentile waited 83 to 105 cycles, in batches of 8 to 16 WRs
+and then behind a row kept open for another partition's read. One of them took 53 cycles from its RD to its R
+handshake, against 14 for the others, and that wait was not traced further.
+
 `test_floor` gives its 50% floor partition 10,288 and 10,376 DRAM clocks in the two windows it measures, the first
 whole window included, against the 9,856 that the rule promises (the `make test-top` runner, on the RTL of this
-release without the row-miss urgency below).
+release without the row-miss urgency below, and the same on the final RTL).
 
 The accounting unit used to keep a partition urgent from a PRE charged below its floor until the bank's ACT, for at
 most 16 cycles. It was built before the row-miss grant, to bring `test_floor` up from 9,744 to 9,776 clocks in its
@@ -444,13 +471,17 @@ bursts have not been traced to a particular value of those nibbles.
 
 Targets:
 
-- The isolation target is missed in same-bank refresh mode, 113 cycles against 83.5 (84 before the row-miss
-  grant). With the grant, a row opened for another partition stays open for that partition's column command, so the
-  10% reader's row miss can wait up to the grant's 64-cycle lapse, and its reads above the 99th percentile fall in
-  write batches of 8 WRs, most of them also behind another partition's row in their bank. Two further attempts made
-  it worse: letting an urgent partition's PRE close a row protected for a non-urgent one (122 cycles), and giving
-  the protected row's column command priority over other column commands (121 cycles), because the priority goes to
-  the saturating partitions' requests ahead of the urgent reader's hits. Neither was kept.
+- The same-bank isolation target is met by 1.5 cycles, 82 cycles against 83.5 (`make test-top` runner, seed 1),
+  so a small change of traffic or timing can lose it. It was missed at 113 cycles with the row-miss grant (84 before
+  it). Two attempts made it worse and were not kept: letting an urgent partition's PRE close a row protected for a
+  non-urgent one (122 cycles), and giving the protected row's column command priority over other column commands
+  (121 cycles), because the priority goes to the saturating partitions' requests ahead of the urgent reader's hits.
+  The trace of the 113-cycle run (see Measured results) put 686 of the 1,010 cycles that its slowest reads waited in
+  write mode, nearly all in two batches that sent their 8 WRs over 87 and 124 cycles, because most queued writes
+  belonged to lag-held partitions. The writes of a batch that an urgent read waits on now leave the lag hold until the batch has its
+  MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles) and on write
+  batches (173 cycles). The all-bank figure went from 137 to 136 cycles. The exemption has no directed test, and a
+  lag-held partition can take up to MIN_WR_BATCH WRs with their ACTs and PREs ahead of its turn in each such batch.
 - The whole design's `make synth` run took the RTL before the floor's row-miss urgency was removed from the
   accounting unit, so its accounting figures are not of the final RTL. The accounting unit's own run is.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
