@@ -368,8 +368,8 @@ the row-miss grant and the counter preset.
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_ddrc`, `make synth` | this release, before the floor's row-miss urgency was removed | 1,024,940 | 32 | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
-| `qdc_scheduler` | this release, with the row-miss grant | 402,269 | 0 | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_ddrc`, `make synth` | this release, before the floor's row-miss urgency was removed and urgent write batches left the lag hold | 1,024,940 | 32 | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
+| `qdc_scheduler` | this release | 402,549 | 0 | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | this release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
 | `qdc_perf_counters` | this release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
 | `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
@@ -387,7 +387,11 @@ the row-miss grant and the counter preset.
 The whole design (`make synth`, 3 hours 15 minutes on a shared machine, 129,425 square microns) meets 325 MHz at the
 slow corner with +525 ps and no failing endpoint. Its worst path is S1b, from the scheduler's row-pick register back
 into it. The run took the RTL of this release before the floor's row-miss urgency was removed from the accounting
-unit. The run before it, on the RTL at the start of this release, failed by 1,255 ps on `phy_ready`. That input
+unit and before urgent write batches were exempted from the lag hold. The scheduler's own run is of the final RTL.
+Its S1b came out at depth 49 and +258 ps, against depth 44 and +347 ps on the RTL before the exemption, although the
+exemption adds one flop and one mux select to the write queue's candidates and nothing to the read-queue path that
+is now worst. The RTL before the exemption was not synthesized again, so the share of run-to-run variation in that
+difference is not known. The run before it, on the RTL at the start of this release, failed by 1,255 ps on `phy_ready`. That input
 reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the boundaries of the 64 bank
 machines, which that run kept as modules, so synthesis put no buffer on the net. Two changes fixed it. The timing
 checker now resolves its lanes without `phy_ready` and gates only the chosen slots with it, and `syn/config.mk`
@@ -397,8 +401,8 @@ shared nets are buffered. In the timing checker's own run `phy_ready_i` now has 
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
-| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +723 | 39 | `cfg_i` to `col_second_s1a_o` |
-| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +347 | 44 | `wq_sched_entry_i` to `sched_row_pick_o` |
+| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +717 | 42 | `cfg_i` to `col_second_s1a_o` |
+| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
 | S1a, whole design | `make synth` | +1,191 | 39 | `sched_col_pick_o` to `col_second_s1a_o` |
 | S1b, whole design | `make synth` | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
 | S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
@@ -501,14 +505,15 @@ Targets:
   (121 cycles), because the priority goes to the saturating partitions' requests ahead of the urgent reader's hits.
   The trace of the 113-cycle run (see Measured results) put 686 of the 1,010 cycles that its slowest reads waited in
   write mode, nearly all in two batches that sent their 8 WRs over 87 and 124 cycles, because most queued writes
-  belonged to lag-held partitions. The writes of a batch that an urgent read waits on now leave the lag hold until the batch has its
-  MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles) and on write
+  belonged to lag-held partitions. The writes of a batch that an urgent read waits on now leave the lag hold until
+  the batch has its MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles) and on write
   batches (173 cycles). The all-bank figure went from 137 to 136 cycles. The exemption has no directed test, and a
   lag-held partition can take up to MIN_WR_BATCH WRs with their ACTs and PREs ahead of its turn in each such batch.
 - The whole design's `make synth` run took the RTL before the floor's row-miss urgency was removed from the
-  accounting unit, so its accounting figures are not of the final RTL. The accounting unit's own run is.
+  accounting unit and before urgent write batches left the lag hold, so its accounting and scheduler figures are
+  not of the final RTL. The two units' own runs are.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
-  S2 48 in the whole design, S2 44 in the timing checker's run, S1b 44 in the scheduler's, S1a 38 to 39, the
+  S2 48 in the whole design, S2 44 in the timing checker's run, S1b 49 in the scheduler's, S1a 38 to 42, the
   accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
