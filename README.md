@@ -470,14 +470,17 @@ requires the same of the netlist.
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
 | reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
-| netlist of 513,604 cells, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
+| netlist of 513,604 cells, `make gate` | this release, before urgent write batches left the lag hold | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
 | netlist of 517,676 cells, `make gate` | this release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
 | netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, and
-`make gate` then ran in 44 minutes. All six tests passed. The netlist issued the same commands in the same cycles as
-both RTL runs (`test_netlist_matches_rtl`), and the reset test saw every control output known (85 s). An earlier
+The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from
+the RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
+tests passed. The netlist issued the same commands in the same cycles as both RTL runs (`test_netlist_matches_rtl`),
+and the reset test saw every control output known (85 s). The RTL half of `make gate` (`test_reduced_rtl`, both
+initial states) was then run on the final RTL, and its command logs are identical to the netlist's, so the
+exemption changed no command of this traffic. An earlier
 netlist of this release, synthesized before the floor's row-miss urgency was removed from the accounting unit, had
 already matched the final RTL in every cycle, so that rule changed no command of this traffic. The netlist of the
 start of this release passed the same tests except the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
