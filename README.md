@@ -444,19 +444,40 @@ of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 
 `repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
 83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
 
-`qdc_sched_select` has not been laid out to the end. Its run of this release (26,675 instances with the tap cells
-and 2,648.7 um^2 after clock-tree synthesis, +1,227 ps of WC setup slack after global route) was stopped twice in
-detailed routing. The first stop came in pin access, when the machine had less than 3 GB of memory free, and the run
-was resumed from its global route. The router's first pass then ended with 16,630 violations after 43 minutes at a
-peak of 7.7 GB, and the run was stopped in the second pass because it could not have finished in the time left for
-layout. An earlier run (23,197 cells, +1,516 ps at clock-tree synthesis) had been stopped before detailed routing
-too.
+Port delays are taken from the clock at one of the unit's own flops (`-reference_pin` in `syn/constraints.sdc`).
+At the top level the flops on the far side of a unit's ports hang off the same clock tree, so once clocks are
+propagated the tree's insertion delay belongs at both ends of a port path. The runs in the table took their port
+delays from the clock port, which makes input paths optimistic and output paths pessimistic by the insertion delay
+(145 ps in the refresh unit's tree of three buffer levels) and leaves every port-fed flop short of hold by about as
+much. The table's runs met hold anyway. The front end did not: its first run of this release stopped in clock-tree
+synthesis with 3,478 hold endpoints down to -218 ps, mostly the return buffer's RAM data inputs and the write
+path's registers fed straight from ports, after the resizer had added 8,156 buffers and reached its buffer limit.
+With port delays from a flop's clock, the same run met hold after 602 buffers on 550 endpoints.
 
-`qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, because a run of that size
-could not have finished in the time left. `qdc_part_order` (21,395 instances with the tap cells and 2,532.8
-um^2 after clock-tree synthesis, +1,477 ps of WC setup slack after global route) was stopped for the same reason in
-the router's first pass, 6 minutes in, with 1,326 violations at 30% of that pass. The write queue and the front end
-were not started for lack of time, and an earlier run of the write queue stopped in placement.
+No unit reached the end of detailed routing in this release's last layout runs. Each was stopped to free memory
+and cores for the other runs and the final check, and none had a failing path after global route.
+
+| run | instances after global route | area (um^2) | WC setup slack after global route (ps) | where it stopped |
+|---|---|---|---|---|
+| `qdc_axi_frontend`, `make pnr` | 41,411 | 7,189.5 | +350 | router's first pass, 50%, 1,571 violations, 9.9 GB |
+| `qdc_write_queue`, `make pnr` | 43,468 | 7,066.5 | +521 | router's first pass, 10%, no violation yet |
+| `qdc_sched_select`, `make pnr`, utilization 30% | 26,825 | 2,654.4 | +1,275 | second pass, after 16,940 violations at the end of the first, 8.4 GB |
+| `qdc_refresh`, `make pnr` | 11,150 | 1,180.5 | +1,388 | second pass, 7,271 violations, after 8,422 at the end of the first |
+
+`qdc_sched_select` has now been stopped in detailed routing three times. Its earlier run of this release (26,675
+instances, +1,227 ps after global route) ended the router's first pass with 16,630 violations at a utilization of
+40%, and the run at 30% (`QDC_PNR_UTILIZATION=30`) ended it with 16,940. A lower utilization enlarges the die but
+not the local density, which the global placer sets from `PLACE_DENSITY` (0.60 in `syn/config.mk`), so the
+router met the same congestion. The refresh unit shows the same pattern: its 3,453 port bits set its utilization
+to 13%, and its cells still sat at the placer's density, with most violations end-of-line keep-out and shorts on
+M2. A lower placement density for these units is the next step, and it has not been run. The write queue's floorplan
+took 31% for its 5,382 port bits, and an earlier run of it had stopped in placement.
+
+`qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, and `qdc_part_order` (21,395
+instances with the tap cells, +1,477 ps of WC setup slack after global route) was stopped 6 minutes into the
+router's first pass with 1,326 violations at 30% of that pass, both in the layout runs before this release's last
+ones. The timing checker's bank machine and timers, the read queue, `qdc_sched_pick`, scrub and the ECC error log
+are the only units laid out to the end.
 
 `make gate` synthesizes the reduced top level (`make gate-synth`, hierarchy kept down to 100 gate equivalents), or
 takes the netlist that `QDC_GATE_NETLIST` names, and runs `test_random_mix_reduced` with the scoreboard on the
@@ -521,12 +542,14 @@ Targets:
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
-  queue, the scrub unit and the ECC error log. The write queue, `qdc_sched_select`, `qdc_sched_bank`,
-  `qdc_part_order` and the front end have not been laid out to the end, so S1b and the accounting order have not
-  been timed with wires. `qdc_sched_select` left detailed routing with 16,630 violations after the router's first
-  pass, `qdc_part_order` was stopped in that pass, and the others were stopped earlier or not started, for lack of
-  time. The read queue's layout keeps 794 maximum-slew violations that the flow's repair step did not buffer. The
-  scheduler, timing checker and accounting unit are too large for one run even at the reduced sizes.
+  queue, the scrub unit and the ECC error log, all with port delays from the clock port. The front end, the write
+  queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order`, the refresh unit and the smaller units have not
+  been laid out to the end, so S1b and the accounting order have not been timed with wires. `qdc_sched_select`
+  ended the router's first pass with about 16,900 violations at utilizations of 40% and 30%, the refresh unit with
+  8,422, and a lower placement density has not been tried. The front end and write queue were stopped in the
+  router's first pass with +350 and +521 ps after global route. The read queue's layout keeps 794 maximum-slew
+  violations that the flow's repair step did not buffer. The scheduler, timing checker and accounting unit are too
+  large for one run even at the reduced sizes.
 - Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
   scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
   batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
