@@ -122,20 +122,17 @@ On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
 less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
 
-The final `.ci/run` of this release passed on a clean clone in 69 minutes (4,121 s) on the machine's eight cores,
-which were shared with a whole-design synthesis, a layout run and the gate-level simulation. Lint, elaboration and
-the 26 proofs took 3 minutes, the coverage run's 221 tests 44 minutes, and `make mutants` ended 22 minutes after
-the coverage run. Without the other runs the release before took 45 minutes on six cores. Both miss the aim of half
-an hour on eight cores.
+The final `.ci/run` of this release passed on a clean clone in 52 minutes (3,095 s) on the machine's six cores, which
+were shared with a layout run throughout and with two more for its first half hour. Lint, elaboration and the 26
+proofs took about 4 minutes, the coverage run's 222 tests 48 minutes, and `make mutants` ended while the coverage run
+was still going. It misses the aim of half an hour on eight cores.
 
 On two cores (`taskset -c 0,1`, with every other process moved to the remaining cores) `.ci/run` took 83 minutes
-(4,977 s) on this release before the `phy_ready` tests, the grant's cover properties, the initial-state check and
-the removal of the floor's row-miss urgency merged. Lint, elaboration and formal took 4 minutes, and the coverage
-run's 211 tests ran for 69 minutes beside `make mutants`, which ended 10 minutes after them. That run failed in
-`make mutants` alone, because M16's line had moved with the timing checker's change and the table had not been
-relocated yet. The row was moved and M16 was then killed by its own run. The tests added since then take about 9
-minutes of one core without coverage (`scripts/test_times.tsv`), so the final state should take near 90 minutes on
-two cores, which has not been measured.
+(4,977 s) on an earlier state of this release, before the `phy_ready` tests, the grant's cover properties, both
+initial-state cases and the removal of the floor's row-miss urgency merged. That run failed in `make mutants` alone,
+on a mutant row whose line had moved, which was relocated and killed afterwards. The tests added since then take
+about 11 minutes of one core without coverage, so the final state should take about 90
+minutes on two cores, which has not been measured.
 
 ## Measured results
 
@@ -318,10 +315,10 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.7% (3,492 of 3,501) |
-| RTL branches, after waivers | 90% | 99.3% (1,002 of 1,009) |
+| RTL lines, after waivers | 90% | 99.7% (3,488 of 3,497) |
+| RTL branches, after waivers | 90% | 99.3% (1,006 of 1,013) |
 | cover properties of the checkers | every one | 53 of 53 |
-| test-plan entries run | every one | 96 of 96 |
+| test-plan entries run | every one | 97 of 97 |
 
 The figures come from the `make coverage` step of the final `.ci/run` of this release. The 19 cover properties of
 the row-miss grant are among the 53. The remaining holes are the
@@ -595,12 +592,12 @@ Design:
 
 Verification:
 
-- `make ci` time misses the aim of half an hour on eight cores: 69 minutes for the final `.ci/run` on eight shared
-  cores, and 45 minutes on six cores for the release before. On two cores it took 83 minutes before the last tests
-  of this release were added, within the aim of about 90 minutes, and the final state's two-core time is an
-  estimate near 90 minutes (see Running the checks).
-- Formal: the progress bounds are bounded under a fair environment. The oldest-first pick is proved for the read queue's column path only, through
-  a copy of the scheduler's glue between the select and pick units, with the grant inputs free.
+- `make ci` time misses the aim of half an hour on eight cores: 52 minutes for the final `.ci/run` on six shared
+  cores. On two cores it took 83 minutes before the last tests of this release were added, and the final state's
+  two-core time is an estimate of about 90 minutes, not a measurement (see Running the checks).
+- Formal: the progress bounds are bounded under a fair environment. The oldest-first pick is proved for the read
+  queue's column path only, through a copy of the scheduler's glue between the select and pick units, with the
+  grant inputs free.
 - The tracker's order among entries that share the smallest count cannot be seen at its ports. A row's count is
   its entry's count when it is in the table and the smallest count otherwise, whichever entry was replaced, and the
   tracker bench's model check over every reachable pair of small tables confirms it. A fault that only reverses the
