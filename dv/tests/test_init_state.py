@@ -150,19 +150,23 @@ async def mixed_traffic(env, rng):
 
 
 # The logs are written when the run fails too, as they show where two initial states part.
-@cocotb.test()
-async def test_init_state_mix(dut):
-    config = Config(timing=TIMING, ref_same_bank=True, hit_cap=8)
-    env = await start_env(dut, config, parts=PARTS, acct=ACCT, seed=SEED, logged=True)
+async def run_logged(env, traffic, rng):
     summary = None
     try:
-        summary = await mixed_traffic(env, random.Random(SEED + 5000))
+        summary = await traffic(env, rng)
     finally:
         summary = summary or f"run failed in cycle {env.cycle}"
         if COMMAND_LOG:
             write_log(COMMAND_LOG, summary, env.command_log)
         if RESPONSE_LOG:
             write_log(RESPONSE_LOG, summary, env.response_log)
+
+
+@cocotb.test()
+async def test_init_state_mix(dut):
+    config = Config(timing=TIMING, ref_same_bank=True, hit_cap=8)
+    env = await start_env(dut, config, parts=PARTS, acct=ACCT, seed=SEED, logged=True)
+    await run_logged(env, mixed_traffic, random.Random(SEED + 5000))
 
 
 # EVENTS
@@ -373,12 +377,4 @@ async def events_traffic(env, rng):
 @cocotb.test()
 async def test_init_state_events(dut):
     env = await start_env(dut, EVENT_CONFIG, parts=PARTS, acct=ACCT, seed=SEED, logged=True)
-    summary = None
-    try:
-        summary = await events_traffic(env, random.Random(SEED + 5100))
-    finally:
-        summary = summary or f"run failed in cycle {env.cycle}"
-        if COMMAND_LOG:
-            write_log(COMMAND_LOG, summary, env.command_log)
-        if RESPONSE_LOG:
-            write_log(RESPONSE_LOG, summary, env.response_log)
+    await run_logged(env, events_traffic, random.Random(SEED + 5100))
