@@ -99,24 +99,24 @@ make ci
 ```
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
-checks for latches, loops, undriven and multiply driven nets) and `make formal` at once, and then `make coverage`
-and `make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. `make coverage`
-runs every unit bench and top-level test of `make test` once, with assertions and coverage on, and then reports
-coverage, so CI runs each test once. `make test` runs the same tests without coverage. Job counts come from `nproc`,
-which follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at least two and at most four
-(`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override them). Unit benches and top-level tests share one
-pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its own,
-which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
-build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The models are
-compiled at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in
-`dv/top_access.vlt`. `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache
-packages first. A test listed as a known issue runs as an expected failure and does not fail CI. The top-level
-tests run with random initial values from one Verilator seed. `test_init_state_mix` and `test_init_state_events`
-run their traffic from three seeds on the same build, and each fails unless every run issues the same commands in
-the same cycles and gives the same B and R responses and data (see Known issues for what they leave out). The
-second adds all-bank refresh, `phy_ready` drops, a CTRL.ENABLE clear and set, an APB reset, a core reset and a fatal
-PHY error to the first's traffic. `make model` runs the ordering models with rumur, `make synth` runs synthesis on
-ASAP7, `make pnr` runs layout and `make gate` the gate-level tests. None of these is part of CI.
+checks for latches, loops, undriven and multiply driven nets) and `make formal` at once, and then `make coverage` and
+`make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. `make coverage` runs
+every unit bench and top-level test of `make test` once, with assertions and coverage on, and then reports coverage,
+so CI runs each test once. `make test` runs the same tests without coverage. Job counts come from `nproc`, which
+follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at least two and at
+most four (`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override them). Unit benches and top-level tests
+share one pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its
+own, which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
+build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The models are compiled
+at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in `dv/top_access.vlt`.
+`.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache packages first. A test
+listed as a known issue runs as an expected failure and does not fail CI. The top-level tests run with random initial
+values from one Verilator seed. `test_init_state_mix` and `test_init_state_events` run their traffic from three seeds
+on the same build, and each fails unless every run issues the same commands in the same cycles and gives the same B
+and R responses and data (see Known issues for what they leave out). The second adds all-bank refresh, `phy_ready`
+drops, a CTRL.ENABLE clear and set, an APB reset, a core reset and a fatal PHY error to the first's traffic. `make
+model` runs the ordering models with rumur, `make synth` runs synthesis on ASAP7, `make pnr` runs layout and `make
+gate` the gate-level tests. None of these is part of CI.
 
 On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB, and `make ci` left about 1.8 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
@@ -277,11 +277,11 @@ proofs above rest on are:
   credit before it is not covered, and an error burst from its last W beat.
 
 The register-crossing proofs found a fault in the crossing as it was: after a reset, the APB side could link up on a
-stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its
-own access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and
-all three properties are proved. The write-queue proofs use the reduced build (`QDC_REDUCED`, 16 entries), where
-all three properties are proved by induction. The induction step of the WR order needs four more invariants, which the same
-run proves as assertions of the wrapper:
+stale ready and abort a transfer that the core still performed, so the next transfer was acknowledged without its own
+access or was performed twice. The crossing now carries a phase bit with the link state (review row RV-9), and all
+three properties are proved. The write-queue proofs use the reduced build (`QDC_REDUCED`, 16 entries), where all
+three properties are proved by induction. The induction step of the WR order needs four more invariants, which the
+same run proves as assertions of the wrapper:
 
 - `wq_older_read_waits` keeps the tracked read in the tracked entry's wait row while the read waits for its RD.
 - `wq_wr_pick_ready` holds for an exported entry and for one picked in the three cycles before its WR. Such an
@@ -386,15 +386,15 @@ slow corner with +525 ps and no failing endpoint. Its worst path is S1b, from th
 into it. The run took the RTL of this release before the floor's row-miss urgency was removed from the accounting
 unit and before urgent write batches were exempted from the lag hold. The scheduler's own run is of the final RTL.
 Its S1b came out at depth 49 and +258 ps, against depth 44 and +347 ps on the RTL before the exemption, although the
-exemption adds one flop and one mux select to the write queue's candidates and nothing to the read-queue path that
-is now worst. The RTL before the exemption was not synthesized again, so the share of run-to-run variation in that
-difference is not known. The run before it, on the RTL at the start of this release, failed by 1,255 ps on `phy_ready`. That input
-reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the boundaries of the 64 bank
-machines, which that run kept as modules, so synthesis put no buffer on the net. Two changes fixed it. The timing
-checker now resolves its lanes without `phy_ready` and gates only the chosen slots with it, and `syn/config.mk`
-keeps modules only above 1,500 gate equivalents, so the bank machines are flattened into the checker and their
-shared nets are buffered. In the timing checker's own run `phy_ready_i` now has +1,346 ps at depth 23 (a
-`report_checks` from that input on the unit's netlist).
+exemption adds one flop and one mux select to the write queue's candidates and nothing to the read-queue path that is
+now worst. The RTL before the exemption was not synthesized again, so the share of run-to-run variation in that
+difference is not known. The run before it, on the RTL at the start of this release, failed by 1,255 ps on
+`phy_ready`. That input reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the
+boundaries of the 64 bank machines, which that run kept as modules, so synthesis put no buffer on the net. Two
+changes fixed it. The timing checker now resolves its lanes without `phy_ready` and gates only the chosen slots with
+it, and `syn/config.mk` keeps modules only above 1,500 gate equivalents, so the bank machines are flattened into the
+checker and their shared nets are buffered. In the timing checker's own run `phy_ready_i` now has +1,346 ps at depth
+23 (a `report_checks` from that input on the unit's netlist).
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
@@ -434,6 +434,7 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
 | `qdc_scrub`, `make pnr` | this release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
 | `qdc_ecc_log`, `make pnr` | this release | 1,081 | 0 | 128.8 | +1,918 / +2,222 | +55 / +37 | 1,148 of 1,148 | 0 | 11 min |
+| `qdc_ecc_enc`, `make pnr`, port delays from a flop's clock | this release, before the GF sum moved into `qdc_gf_dot` | 8,138 | 0 | 1,269.3 | +1,796 / +2,125 | +62 / -2.3 | 8,589 of 8,589 | 0 | 64 min |
 
 No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
 from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
@@ -441,18 +442,24 @@ of the age matrix such as one AND4x1 output with 46 loads at 720 ps against the 
 `repair_design` step left them unbuffered, and the slacks above are timed with those slews. Its detailed route took
 83 minutes and peaked at 6.6 GB, on a machine loaded with other runs.
 
-Port delays are taken from the clock at one of the unit's own flops (`-reference_pin` in `syn/constraints.sdc`).
-At the top level the flops on the far side of a unit's ports hang off the same clock tree, so once clocks are
-propagated the tree's insertion delay belongs at both ends of a port path. The runs in the table took their port
-delays from the clock port, which makes input paths optimistic and output paths pessimistic by the insertion delay
-(145 ps in the refresh unit's tree of three buffer levels) and leaves every port-fed flop short of hold by about as
-much. The table's runs met hold anyway. The front end did not: its first run of this release stopped in clock-tree
-synthesis with 3,478 hold endpoints down to -218 ps, mostly the return buffer's RAM data inputs and the write
-path's registers fed straight from ports, after the resizer had added 8,156 buffers and reached its buffer limit.
-With port delays from a flop's clock, the same run met hold after 602 buffers on 550 endpoints.
+Port delays are taken from the clock at one of the unit's own flops (`-reference_pin` in `syn/constraints.sdc`). At
+the top level the flops on the far side of a unit's ports hang off the same clock tree, so once clocks are
+propagated the tree's insertion delay belongs at both ends of a port path. The runs in the table above the encoder
+took their port delays from the clock port, which makes input paths optimistic and output paths pessimistic by the
+insertion delay (145 ps in the refresh unit's tree of three buffer levels) and leaves every port-fed flop short of
+hold by about as much. Those runs met hold anyway. The front end did not: its first run of this release stopped in
+clock-tree synthesis with 3,478 hold endpoints down to -218 ps, mostly the return buffer's RAM data inputs and the
+write path's registers fed straight from ports, after the resizer had added 8,156 buffers and reached its buffer
+limit. With port delays from a flop's clock, the same run met hold after 602 buffers on 550 endpoints.
 
-No unit reached the end of detailed routing in this release's last layout runs. Each was stopped to free memory
-and cores for the other runs and the final check, and none had a failing path after global route.
+The encoder routed with every net and no DRC violation, and met setup at both corners, but one path misses hold at
+BC by 2.3 ps, from the `enc_phy_burst_o[331]` register to its output port. Taken from a flop's clock, the output's
+minimum delay of -2% of the cycle asks every register-to-port path for about 62 ps beyond the edge, and the flow's
+hold repair left this one short at BC. The miss is listed under known issues. eqy proved the encoder's RTL before
+and after the GF sum moved (see Known issues), so the layout stands for the final RTL.
+
+No other unit reached the end of detailed routing in this release's last layout runs. Each was stopped to free
+memory and cores for the other runs and the final check, and none had a failing path after global route.
 
 | run | instances after global route | area (um^2) | WC setup slack after global route (ps) | where it stopped |
 |---|---|---|---|---|
@@ -493,15 +500,15 @@ requires the same of the netlist.
 | netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from
-the RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
+The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from the
+RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
 tests passed. The netlist issued the same commands in the same cycles as both RTL runs (`test_netlist_matches_rtl`),
 and the reset test saw every control output known (85 s). The RTL half of `make gate` (`test_reduced_rtl`, both
-initial states) was then run on the final RTL, and its command logs are identical to the netlist's, so the
-exemption changed no command of this traffic. An earlier
-netlist of this release, synthesized before the floor's row-miss urgency was removed from the accounting unit, had
-already matched the final RTL in every cycle, so that rule changed no command of this traffic. The netlist of the
-start of this release passed the same tests except the two comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
+initial states) was then run on the final RTL, and its command logs are identical to the netlist's, so the exemption
+changed no command of this traffic. An earlier netlist of this release, synthesized before the floor's row-miss
+urgency was removed from the accounting unit, had already matched the final RTL in every cycle, so that rule changed
+no command of this traffic. The netlist of the start of this release passed the same tests except the two
+comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
 
 The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
 count. The unused nibbles of the write queue's progress count were not held at zero in the reduced build, so the
@@ -519,17 +526,18 @@ bursts have not been traced to a particular value of those nibbles.
 
 Targets:
 
-- The same-bank isolation target is met by 1.5 cycles, 82 cycles against 83.5 (`make test-top` runner, seed 1),
-  so a small change of traffic or timing can lose it. It was missed at 113 cycles with the row-miss grant (84 before
-  it). Two attempts made it worse and were not kept: letting an urgent partition's PRE close a row protected for a
-  non-urgent one (122 cycles), and giving the protected row's column command priority over other column commands
-  (121 cycles), because the priority goes to the saturating partitions' requests ahead of the urgent reader's hits.
-  The trace of the 113-cycle run (see Measured results) put 686 of the 1,010 cycles that its slowest reads waited in
+- The same-bank isolation target is met by 1.5 cycles, 82 cycles against 83.5 (`make test-top` runner, seed 1), so a
+  small change of traffic or timing can lose it. It was missed at 113 cycles with the row-miss grant (84 before it).
+  Two attempts made it worse and were not kept: letting an urgent partition's PRE close a row protected for a
+  non-urgent one (122 cycles), and giving the protected row's column command priority over other column commands (121
+  cycles), because the priority goes to the saturating partitions' requests ahead of the urgent reader's hits. The
+  trace of the 113-cycle run (see Measured results) put 686 of the 1,010 cycles that its slowest reads waited in
   write mode, nearly all in two batches that sent their 8 WRs over 87 and 124 cycles, because most queued writes
   belonged to lag-held partitions. The writes of a batch that an urgent read waits on now leave the lag hold until
-  the batch has its MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles) and on write
-  batches (173 cycles). The all-bank figure went from 137 to 136 cycles. The exemption has no directed test, and a
-  lag-held partition can take up to MIN_WR_BATCH WRs with their ACTs and PREs ahead of its turn in each such batch.
+  the batch has its MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles)
+  and on write batches (173 cycles). The all-bank figure went from 137 to 136 cycles. The exemption has no directed
+  test, and a lag-held partition can take up to MIN_WR_BATCH WRs with their ACTs and PREs ahead of its turn in each
+  such batch.
 - The whole design's `make synth` run took the RTL before the floor's row-miss urgency was removed from the
   accounting unit and before urgent write batches left the lag hold, so its accounting and scheduler figures are
   not of the final RTL. The two units' own runs are.
@@ -539,7 +547,8 @@ Targets:
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
 - Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
-  queue, the scrub unit and the ECC error log, all with port delays from the clock port. The front end, the write
+  queue, the scrub unit and the ECC error log, all with port delays from the clock port, and the ECC encoder with
+  port delays from a flop's clock, which misses hold at BC by 2.3 ps on one output path. The front end, the write
   queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order`, the refresh unit and the smaller units have not
   been laid out to the end, so S1b and the accounting order have not been timed with wires. `qdc_sched_select`
   ended the router's first pass with about 16,900 violations at utilizations of 40% and 30%, the refresh unit with
