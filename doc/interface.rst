@@ -244,7 +244,9 @@ uncorrectable read-modify-write fill            the line is written poisoned, an
                                                 covered by host bytes before it returned poisons nothing
                                                 and does not set POISONED_FILL.
 fatal PHY error                                 STATUS.PHY_FATAL set until core reset, and
-                                                INT_STATUS.PHY_FATAL set. No further command is issued.
+                                                INT_STATUS.PHY_FATAL set. No further command is issued,
+                                                but a WR issued before the error still has its data
+                                                launched at CWL.
                                                 Every R beat from then on carries SLVERR. Reads in flight
                                                 complete, and so does every read without an issued RD,
                                                 every read waiting on a write entry and every read
@@ -258,8 +260,10 @@ fatal PHY error                                 STATUS.PHY_FATAL set until core 
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
 CTRL.ENABLE or STATUS.INIT_DONE is set, CL or
-CWL out of range, SCHED_WM field out of range
-APB access while the core is in reset           PSLVERR
+CWL out of range, SCHED_WM field out of range,
+ROW_BITS outside 10 to 16
+APB access while the core stays in reset for    PSLVERR
+16 ``pclk`` cycles
 =============================================== =========================================================
 
 Every uncorrectable read, host or fill, raises INT_STATUS.UE and is counted and logged as described under the
@@ -338,22 +342,27 @@ included, give PSLVERR. Counter words with c above 5 and offsets 0x130 to 0x1FC,
 PSLVERR on any access.
 
 PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
-accounting-window boundary. A commit whose reserves add up to more than 60, or in which any partition's FLOOR_PCT
+accounting-window boundary, as the staged copies stand at that boundary, so writes made after the PART_COMMIT write
+and before the boundary are applied too. Values written before the first window starts apply at its start without a
+commit, which is how the bring-up sequence configures the partitions. A commit whose reserves add up to more than 60, or in which any partition's FLOOR_PCT
 is above its CEIL_PCT, is discarded and sets STATUS.COMMIT_REFUSED, which the next successful commit clears.
 
 Partition reserves
 ~~~~~~~~~~~~~~~~~~
 
 The read side has 60 host entries and the write side 63. For each side, partition p holds occ(p) entries: a read
-from the cycle it takes its entry to its R handshake, a write from the cycle it takes its entry until its data has
-been read for the WR or it has merged into an older entry of the same line. After a fatal PHY error a write also
-leaves when its entry is freed without a WR. The shared pool is the entry count less
-the sum over every partition of max(occ(p), RESERVE(p)). It is a signed count, and a commit that raises a reserve
-under full occupancy can drive it negative. Requests taken in the cycle a commit takes effect and in the next one
-were granted on the old reserves, and they count as occupancy at the commit. Apart from such a commit, the pool never
-goes negative. Bit p of the ready vector is set when an entry is free and either occ(p) < RESERVE(p), or the pool is
-positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited
-partition therefore lives on its reserve alone.
+from the cycle it takes its entry to its R handshake, a write from the cycle it takes its entry until that entry is
+freed, or until it has merged into an older entry of the same line. A write entry is freed once its data has been
+read for the WR and every read forwarded from it has taken its data, and at most one write entry is freed a cycle.
+After a fatal PHY error a write also leaves when its entry is freed without a WR. The shared pool is the entry count
+less the sum over every partition of max(occ(p), RESERVE(p)). It is a signed count, and a commit that raises a
+reserve under full occupancy can drive it negative. Requests taken in the cycle a commit takes effect and in the next
+one were granted on the old reserves, and they count as occupancy at the commit. Apart from such a commit, the pool
+never goes negative. Bit p of the ready vector is set when an entry is free and either occ(p) < RESERVE(p), or the
+pool is positive and partition p is neither capped nor ACT-limited. A capped or ACT-limited partition therefore
+lives on its reserve alone. Every bit of ``wr_part_ready`` is also clear while every B response slot is taken,
+while a write waits in the front end's two-entry install stage (the write queue takes no install in a cycle in which
+it merges a fill), and during the remaining W beats of an error write.
 
 An error read (SLVERR or DECERR) counts in occ(p) like any other read, from the cycle it takes its entry to its R
 handshake. Because it needs no DRAM time, it is taken when occ(p) < RESERVE(p) or the pool is positive, whether or
@@ -362,7 +371,7 @@ partitions' reserves hold, even while they wait behind a stuck read of their ID.
 and needs only a B response slot.
 
 The bits are registered. Bit p in cycle n + 1 counts the request taken in cycle n, so a bit stays set only while
-one more request still fits. An entry freed in cycle n may not show in the bits before cycle n + 2. After a fatal
+one more request still fits. An entry freed in cycle n shows in the bits by cycle n + 3. After a fatal
 PHY error, writes take no entries, and every bit of ``wr_part_ready`` is set while a B response slot is free and
 the write channel is ready. Reads still take entries and count in occ(p) until their R handshake, but none needs the
 DRAM, so bit p of ``rd_part_ready`` is set when an entry is free and either occ(p) < RESERVE(p) or the pool is
@@ -422,11 +431,13 @@ Requests are served first-ready and oldest-first within the partition order of P
 are visible at the slot interface, and tests may rely on them.
 
 - In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
-  command to it and no queued request for that row. In auto-precharge mode a RD or WR carries auto-precharge when no
+  command to it and no queued request for that row. The precharge is decided 5 cycles before it issues, so a request
+  for the row accepted in those 5 cycles does not keep it open. In auto-precharge mode a RD or WR carries auto-precharge when no
   other queued request targets the same row.
 - Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
   that bank waited, the bank takes no further column command until it has been precharged. A column command that
-  was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP.
+  was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP. HIT_CAP must lie
+  in 1 to 63.
 - Writes drain in batches. A batch starts when the writes that can make progress reach WM_HIGH, when no read can be
   served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read
   that depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH
@@ -551,9 +562,12 @@ and follow back to back. Once a partition's ACTs in the current ACT window reach
 until that window ends, while commands to rows it already has open still issue. At most 12 ACTs past the limit can
 already be picked when it is reached. An activation-limited partition's ready bits rely on its reserve alone.
 
-These rules give the following guarantees while a partition keeps requests queued. Its DRAM time per window is at
-least its floor share, FLOOR_PCT x 8 x WINDOW_LEN / 100 clocks, less the charges of 6 cycles, provided the floors of all
-partitions add up to no more than 60 and its requests are not all row misses. Among saturating partitions that are
+These rules give the following guarantees while a partition keeps requests queued. They assume that partitions do
+not share read IDs, because reads of one ID return in AR order, so one tenant's completed reads would otherwise wait
+behind another's and hold their entries. A partition's DRAM time per window is at least its floor share, FLOOR_PCT
+x 8 x WINDOW_LEN / 100 clocks, less the charges of 6 cycles and less FLOOR_PCT x 8 / 100 clocks for each cycle in
+which a refresh or RFM, with the precharge before it, keeps one of its banks closed. This holds provided the floors
+of all partitions add up to no more than 60 and its requests are not all row misses. Among saturating partitions that are
 neither urgent nor capped, DRAM time over any 20,000 cycles divides in proportion to the weights within 5% of each
 share at the reset LAG, provided every one of them has row misses queued. A partition whose requests are all row hits
 is never held and can take more than its share. A partition held back by a slow partition at Vmin runs at that
@@ -582,9 +596,16 @@ first command after CTRL.ENABLE is set (clock t0), is that at every clock t each
 least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX. A REFab
 counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned with
 PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
-refresh falls due at its budget until it has issued. A refresh or RFM that is not yet due lets the reads of urgent
+refresh falls due at its budget until it has issued. A refresh falls due at its budget at the tREFI boundary at
+which the rank or bank set would owe POSTPONE_MAX + 1 refreshes. ACTs and column commands picked before that
+boundary can still issue up to 128 DRAM clocks after it. After a REF_CFG write, the bounds of the larger of the old
+and new budgets hold until the refreshes owed or pulled in under the old values have been made up. A refresh or RFM that is not yet due lets the reads of urgent
 partitions (see Partition accounting) queued for its banks when it starts go first, for at most 32 cycles, and only
-then stops column commands and ACTs to them. Refreshes and RFMs of different ranks and bank sets may be under way at
+then stops column commands and ACTs to them. A sequence starts when its refresh is at its budget, when it may be
+pulled in, or when an RFM is pending. No column command or ACT to its banks is picked from 34 cycles after the start,
+and its PREab or PREsb, or its REF or RFM when the banks are already closed, issues as soon as the tRAS, tRTP and tWR
+of the last commands to those banks allow and the maintenance lane is free. Sequences waiting for the lane take it
+in turn, those without a queued read of an urgent partition first. Refreshes and RFMs of different ranks and bank sets may be under way at
 the same time.
 
 Row hammer is tracked per bank with a space-saving table of 16 entries, numbered 0 to 15, each a row and a count. An
@@ -706,7 +727,7 @@ partition of the write it fills.
 A counter is read in two halves. Reading the low half returns bits [31:0] and latches bits [47:32] of the same
 sample. Reading any high half returns the value latched by the most recent low-half read, of any counter, in bits
 [15:0]. Software reads the low half and then the high half of one counter, with no other counter read between them,
-to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter. Events within two cycles of
+to get one consistent 48-bit value. Writing 1 to PERF_CTRL.CLEAR zeroes every counter, MAX_RD_LAT included. Events within two cycles of
 the clear may be counted or lost. MAX_RD_LAT reads as a low half whose bits [15:0] hold the maximum, and reading it
 latches zero as the high half.
 
@@ -823,8 +844,10 @@ A core reset alone (``rst_ni``) clears every queue, the return buffer, all regis
 burst that arrives after the reset ends and before the first RD issued after it is dropped without an error, because
 it belongs to a read that the reset discarded.
 While it is asserted and until CTRL.ENABLE is set again, no AXI channel is ready and ``rd_part_ready`` and
-``wr_part_ready`` are zero. Transactions in flight are lost, so the AXI master must be reset with the core. APB
-accesses during a core reset complete with PSLVERR.
+``wr_part_ready`` are zero. Transactions in flight are lost, so the AXI master must be reset with the core. An APB
+access started while the core is in reset completes normally if the reset ends within 16 ``pclk`` cycles, and with
+PSLVERR otherwise. An access that the core took before its reset may complete with OKAY, its effect then cleared by
+the reset.
 
 An APB reset alone (``prst_ni``) resets only the APB side of the register crossing. A transfer in progress is
 abandoned. A write already handed to the core completes there and its answer is discarded. Core registers keep

@@ -418,8 +418,10 @@ Layout runs outside CI. `make pnr` lays out one unit per run with the stock Open
 on every port, and `make pnr-summary` prints each run's cells, macros, area, worst setup and hold slack at each
 corner, routed nets and DRC count. It fails on a missing report or section, an unparsed line, an unrouted net, a
 DRC violation or negative slack. A run must stay near 40,000 cells, so the runs use the reduced sizes that
-`QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). The
-full sizes stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker and the
+`QDC_REDUCED` selects in `qdc_pkg` (16-entry read and write queues, 12 host reads and a 12-line return buffer). In
+that build software sees 12 read and 15 write host entries, reserves that add up to at most 12, and WM_HIGH from 1 to
+15, so the SCHED_WM reset value (WM_HIGH 40) can never be reached and firmware must write SCHED_WM. The full sizes
+stay the default. Even reduced, the scheduler is about 72,000 cells, and the timing checker and the
 accounting unit do not shrink with the queue depths (103,568 and 76,373 cells at full size in `make synth
 TOP=qdc_timing_checker` and `make synth TOP=qdc_part_acct`), so `make pnr` lays out the scheduler's select, pick
 and bank units and the timing checker's bank machines and rank and bus timers instead. `qdc_sched_pick` has no
