@@ -33,6 +33,8 @@ module qdc_part_credit
   logic        [ PARTS-1:0][QCOUNT_W-1:0] term_q;  // max(occupancy, reserve)
   logic        [ PARTS-1:0][QCOUNT_W-1:0] term_d;
   logic        [ PARTS-1:0]               below_reserve_d;
+  logic        [ PARTS-1:0]               take_raises;  // a take would raise max(occupancy, reserve)
+  logic                                   pool_taken;
   logic        [ SUM_W-1:0]               term_sum;
   logic signed [POOL_W-1:0]               pool;
   logic                                   pool_open_d;
@@ -67,6 +69,7 @@ module qdc_part_credit
       alloc_here = alloc_valid_i && alloc_part_i == PART_W'(part);
 
       occupancy_d[part] = alloc_here ? grown : hold;
+      take_raises[part] = alloc_here && (hold >= reserve);
       below_reserve_d[part] = alloc_here ? (grown < reserve) : (hold < reserve);
       if (alloc_here) begin
         term_d[part] = (grown > reserve) ? grown : reserve;
@@ -87,8 +90,8 @@ module qdc_part_credit
   end
 
   // SHARED POOL
-  // The pool is taken from this cycle's registered terms. A request accepted now may
-  // take one pool entry before the terms see it, so it counts against the pool here.
+  // The pool is taken from this cycle's registered terms. A request accepted now above its
+  // reserve takes one pool entry before the terms see it, so it counts against the pool here.
   // Balanced adder tree over the partitions, level by level.
   localparam int unsigned SUM_LEVELS = $clog2(PARTS);
 
@@ -109,7 +112,8 @@ module qdc_part_credit
   assign term_sum = partial_sum[SUM_LEVELS][0];
 
   assign pool = $signed(POOL_W'(SIZE)) - $signed(POOL_W'(term_sum));
-  assign pool_open_d = alloc_valid_i ? (pool > $signed(POOL_W'(1))) : (pool > $signed(POOL_W'(0)));
+  assign pool_taken = |take_raises;
+  assign pool_open_d = pool_taken ? (pool > $signed(POOL_W'(1))) : (pool > $signed(POOL_W'(0)));
 
   // READY BITS
   always_comb begin
