@@ -29,6 +29,7 @@ module qdc_regs_cfg
   logic                               read_only;
   logic                               locked;
   logic                               value_error;
+  logic                               part_value_error;
   logic                               wr_ctrl;
   logic                               wr_tim_act;
   logic                               wr_tim_cas;
@@ -113,7 +114,8 @@ module qdc_regs_cfg
       && (wdata_length < 20'(WINDOW_LEN_MIN)))
       || ((apb_regs_addr_i == REG_ACCT_ACT_WINDOW) && (wdata_length < 20'(ACT_WINDOW_MIN)));
 
-  assign write_error_o = hit_o && (read_only || locked || value_error || acct_value_error);
+  assign write_error_o = hit_o
+      && (read_only || locked || value_error || acct_value_error || part_value_error);
 
   assign wr_ctrl = write_i && (apb_regs_addr_i == REG_CTRL);
   assign wr_tim_act = write_i && (apb_regs_addr_i == REG_TIM_ACT);
@@ -280,6 +282,11 @@ module qdc_regs_cfg
   logic                              commit_fits;
 
   assign wdata_part = part_cfg_reg_t'(apb_regs_wdata_i);
+
+  // A ceiling or ACT limit of zero would hold the partition from a window's first cycle, so
+  // both fields start at 1.
+  assign part_value_error = is_part_cfg
+      && ((wdata_part.ceil_pct == '0) || (wdata_part.act_limit == '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -362,6 +362,11 @@ def sched_wm_legal(data):
     return WM_HIGH_RANGE[0] <= high <= WM_HIGH_RANGE[1] and low < high and batch <= high - low
 
 
+def part_limits_legal(data):
+    """CEIL_PCT and ACT_LIMIT both at least 1."""
+    return (data >> 11) & 0x7F != 0 and (data >> 24) & 0xFF != 0
+
+
 # Packed layouts of qdc_pkg, most significant field first
 CFG_LAYOUT = [
     ("enable", 1),
@@ -446,6 +451,8 @@ class RegModel:
         if reg is None or strb != 0xF or reg.access == "RO":
             return True
         if reg.name == "SCHED_WM" and not sched_wm_legal(data):
+            return True
+        if reg.name.startswith("PART_CFG") and not part_limits_legal(data):
             return True
         if reg.access == "RWL":
             if self.enabled or self.init_done:

@@ -127,6 +127,8 @@ def legal_value(reg, rng):
         value &= ~1
     if reg.name.startswith("PART_CFG"):
         value &= ~(0x3F << 18)
+        if not rm.part_limits_legal(value):
+            value |= 1 << 24 | 1 << 11
     return value
 
 
@@ -326,6 +328,14 @@ async def partition_commit(dut):
     # A write of zero does not start a commit
     await env.write(commit, 0)
     await env.read(commit)
+
+    # CEIL_PCT 0 and ACT_LIMIT 0 are refused, and the staged word keeps its value
+    part9 = rm.BY_NAME["PART_CFG9"].offset
+    assert await env.write(part9, (255 << 24) | (3 << 18) | (0 << 11) | 10)
+    assert await env.write(part9, (0 << 24) | (3 << 18) | (30 << 11) | (30 << 4) | 10)
+    await env.read(part9)
+    assert not await env.write(part9, (1 << 24) | (3 << 18) | (1 << 11) | 10)
+    await env.write(part9, (255 << 24) | (3 << 18) | (30 << 11) | (30 << 4) | 10)
 
     # Exactly the limit is accepted and clears the refusal
     await env.write(rm.BY_NAME["PART_CFG5"].offset, (255 << 24) | (15 << 18) | (100 << 11) | 1)
