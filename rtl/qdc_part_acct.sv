@@ -251,6 +251,8 @@ module qdc_part_acct
   // USAGE, FLOORS AND CEILINGS
   // Usage is held as 100 x usage and saturates, which keeps both comparisons free of a multiply.
   // The ceiling limit is a registered product, so it is not yet valid in a window's first cycle.
+  // Usage is zero at the boundary and in that cycle, so there the cap follows from CEIL_PCT 0
+  // alone. The first cycle sees the committed configuration and so decides the flag afresh.
   logic [ USAGE_W-1:0] usage100_q[NUM_PART];
   logic [ LIMIT_W-1:0] entitled_q[NUM_PART];
   logic [ LIMIT_W-1:0] limit_q   [NUM_PART];
@@ -261,11 +263,14 @@ module qdc_part_acct
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_usage
     logic [USAGE_W:0] usage_sum;
     logic             ceiling_on;
+    logic             ceiling_zero;
     logic             over_limit;
 
-    assign usage_sum  = {1'b0, usage100_q[p]} + (USAGE_W + 1)'(charge100[p]);
+    assign usage_sum = {1'b0, usage100_q[p]} + (USAGE_W + 1)'(charge100[p]);
     assign ceiling_on = part_cfg_i[p].ceil_pct < 7'd100;
-    assign over_limit = ceiling_on && !first_cycle_q && (usage100_q[p] >= USAGE_W'(limit_q[p]));
+    assign ceiling_zero = part_cfg_i[p].ceil_pct == '0;
+    assign over_limit = ceiling_on
+        && (first_cycle_q ? ceiling_zero : (usage100_q[p] >= USAGE_W'(limit_q[p])));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -278,11 +283,11 @@ module qdc_part_acct
         if (window_end || !running_q) begin
           usage100_q[p] <= '0;
           entitled_q[p] <= '0;
-          capped_q[p]   <= 1'b0;
+          capped_q[p]   <= window_end && ceiling_on && ceiling_zero;
         end else begin
           usage100_q[p] <= usage_sum[USAGE_W] ? '1 : usage_sum[USAGE_W-1:0];
           entitled_q[p] <= entitled_q[p] + LIMIT_W'({part_cfg_i[p].floor_pct, 3'b000});
-          capped_q[p]   <= capped_q[p] || over_limit;
+          capped_q[p]   <= (capped_q[p] && !first_cycle_q) || over_limit;
         end
         limit_q[p] <= (LIMIT_W'(part_cfg_i[p].ceil_pct) * LIMIT_W'(acct_q.window_len)) << 3;
         // A partition that cannot be served is never urgent, so it cannot cut write batches short.
@@ -293,7 +298,11 @@ module qdc_part_acct
   end
 
   // ACTIVATION LIMITS
+  // The flag of an ACT window's first cycle is taken from the cleared count, not the old one.
   logic [ACT_COUNT_W-1:0] act_count_q[NUM_PART];
+  logic                   act_count_restart;
+
+  assign act_count_restart = act_window_end || !running_q;
 
   for (genvar p = 0; p < NUM_PART; p++) begin : gen_act
     logic [ACT_COUNT_W:0] act_sum;
@@ -305,12 +314,13 @@ module qdc_part_acct
         act_count_q[p]   <= '0;
         act_limited_q[p] <= 1'b0;
       end else begin
-        if (act_window_end || !running_q) begin
+        if (act_count_restart) begin
           act_count_q[p] <= '0;
         end else begin
           act_count_q[p] <= act_sum[ACT_COUNT_W] ? '1 : act_sum[ACT_COUNT_W-1:0];
         end
-        act_limited_q[p] <= running_q && (act_count_q[p] >= part_cfg_i[p].act_limit);
+        act_limited_q[p] <= ref_acct_init_done_i && (act_count_restart
+            ? (part_cfg_i[p].act_limit == '0) : (act_count_q[p] >= part_cfg_i[p].act_limit));
       end
     end
   end
