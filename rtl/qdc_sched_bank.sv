@@ -8,8 +8,6 @@ module qdc_sched_bank
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           write_mode_i,
-    input  logic            [NUM_PART-1:0] part_capped_i,
-    input  logic            [NUM_PART-1:0] part_act_limited_i,
     input  logic            [RQ_DEPTH-1:0] rq_entry_valid_i,
     input  logic            [WQ_DEPTH-1:0] wq_entry_valid_i,
     input  logic                           protect_yield_i,
@@ -41,6 +39,8 @@ module qdc_sched_bank
     output logic                           reserved_act_ready_o,
     output logic            [RQ_DEPTH-1:0] rq_reserve_owner_o,
     output logic            [WQ_DEPTH-1:0] wq_reserve_owner_o,
+    output logic            [RQ_DEPTH-1:0] rq_grant_owner_o,
+    output logic            [WQ_DEPTH-1:0] wq_grant_owner_o,
     output logic            [NUM_BANK-1:0] bank_protected_o,
     output logic                           sched_col_ap_o,
     output logic            [NUM_BANK-1:0] bank_idle_s1a_o
@@ -53,7 +53,6 @@ module qdc_sched_bank
     logic                valid;
     logic                write;
     logic [RQ_IDX_W-1:0] idx;
-    logic [PART_W-1:0]   part;
   } qdc_bank_owner_t;
 
   function automatic logic [NUM_BANK-1:0] bank_onehot(input logic valid,
@@ -120,8 +119,7 @@ module qdc_sched_bank
         issue_row_owner[issue_bank[lane]] = '{
             valid: 1'b1,
             write: tc_issue_i[lane].write,
-            idx: tc_issue_i[lane].idx,
-            part: tc_issue_i[lane].part
+            idx: tc_issue_i[lane].idx
         };
       end
     end
@@ -211,10 +209,13 @@ module qdc_sched_bank
   // request by queue and entry index. The entry-side owner masks are built from the next state,
   // so S1a compares no index. Each grant lapses after three to four ticks of a shared 16-cycle
   // timer, which bounds the wait of every other request for the bank.
+  // A cap or ACT limit never ends a grant. The charge of the owner's own PRE or ACT can reach
+  // the ceiling, and releasing there would leave a row miss that never completes.
   qdc_bank_owner_t                    reserve_q    [NUM_BANK];
   qdc_bank_owner_t                    reserve_d    [NUM_BANK];
   logic            [             1:0] reserve_age_q[NUM_BANK];
   qdc_bank_owner_t                    protect_q    [NUM_BANK];
+  qdc_bank_owner_t                    protect_d    [NUM_BANK];
   logic            [             1:0] protect_age_q[NUM_BANK];
   logic            [GRANT_TICK_W-1:0] grant_tick_q;
   logic                               grant_tick;
@@ -247,8 +248,7 @@ module qdc_sched_bank
         : !rq_entry_valid_i[reserve_q[b].idx];
     assign reserve_expired = grant_tick && (reserve_age_q[b] == GRANT_AGE_MAX);
     assign reserve_release = issue_act_bank[b] || reserve_left || reserve_expired
-        || ref_sched_block_i[b] || (reserve_q[b].write && !write_mode_i)
-        || part_capped_i[reserve_q[b].part] || part_act_limited_i[reserve_q[b].part];
+        || ref_sched_block_i[b] || (reserve_q[b].write && !write_mode_i);
     assign reserve_age_step = grant_tick && (reserve_age_q[b] != GRANT_AGE_MAX);
 
     always_comb begin
@@ -285,16 +285,23 @@ module qdc_sched_bank
     assign protect_expired = grant_tick && (protect_age_q[b] == GRANT_AGE_MAX);
     assign protect_release = issue_col_bank[b] || issue_pre_bank[b] || issue_maint_close[b]
         || protect_left || protect_expired || ref_sched_block_i[b]
-        || (protect_q[b].write && !write_mode_i) || part_capped_i[protect_q[b].part];
+        || (protect_q[b].write && !write_mode_i);
     assign protect_age_step = grant_tick && (protect_age_q[b] != GRANT_AGE_MAX);
+
+    always_comb begin
+      protect_d[b] = protect_q[b];
+      if (protect_set) begin
+        protect_d[b] = issue_row_owner[b];
+      end else if (protect_release) begin
+        protect_d[b].valid = 1'b0;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         protect_q[b] <= '0;
-      end else if (protect_set) begin
-        protect_q[b] <= issue_row_owner[b];
-      end else if (protect_release) begin
-        protect_q[b].valid <= 1'b0;
+      end else if (protect_set || protect_release) begin
+        protect_q[b] <= protect_d[b];
       end
     end
 
@@ -312,31 +319,47 @@ module qdc_sched_bank
   end
 
   // OWNER MASKS
+  // The grant masks cover reservations and protections alike. Their entries are exempt from
+  // the cap and the ACT limit.
   logic [RQ_DEPTH-1:0] rq_owner_d;
   logic [WQ_DEPTH-1:0] wq_owner_d;
+  logic [RQ_DEPTH-1:0] rq_grant_d;
+  logic [WQ_DEPTH-1:0] wq_grant_d;
 
   always_comb begin
     rq_owner_d = '0;
     wq_owner_d = '0;
+    rq_grant_d = '0;
+    wq_grant_d = '0;
     for (int b = 0; b < NUM_BANK; b++) begin
       for (int j = 0; j < RQ_DEPTH; j++) begin
         rq_owner_d[j] |= reserve_d[b].valid && !reserve_d[b].write
             && (reserve_d[b].idx == RQ_IDX_W'(j));
+        rq_grant_d[j] |= protect_d[b].valid && !protect_d[b].write
+            && (protect_d[b].idx == RQ_IDX_W'(j));
       end
       for (int j = 0; j < WQ_DEPTH; j++) begin
         wq_owner_d[j] |= reserve_d[b].valid && reserve_d[b].write
             && (reserve_d[b].idx[WQ_IDX_W-1:0] == WQ_IDX_W'(j));
+        wq_grant_d[j] |= protect_d[b].valid && protect_d[b].write
+            && (protect_d[b].idx[WQ_IDX_W-1:0] == WQ_IDX_W'(j));
       end
     end
+    rq_grant_d |= rq_owner_d;
+    wq_grant_d |= wq_owner_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rq_reserve_owner_o <= '0;
       wq_reserve_owner_o <= '0;
+      rq_grant_owner_o   <= '0;
+      wq_grant_owner_o   <= '0;
     end else begin
       rq_reserve_owner_o <= rq_owner_d;
       wq_reserve_owner_o <= wq_owner_d;
+      rq_grant_owner_o   <= rq_grant_d;
+      wq_grant_owner_o   <= wq_grant_d;
     end
   end
 

@@ -110,7 +110,8 @@ module qdc_sched_select
     assign entry_valid[j] = entry_i[j].valid && !scrub_owned[j];
     assign is_fill[j] = !WRITE_QUEUE && (entry_i[j].tag.kind == RTAG_FILL);
     assign direction_ok[j] = WRITE_QUEUE ? write_mode_i : (!write_mode_i || is_fill[j]);
-    // A locked entry already had its WR picked, so the cap and the ACT limit no longer hold it.
+    // Neither the cap nor the ACT limit holds a locked entry: a WR already picked, the owner of a
+    // row-miss grant, or a fill that a read of another partition waits on.
     assign capped[j] = |(part_capped_i & part_onehot[j]) && !locked_i[j];
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
     assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]) && !locked_i[j];

@@ -11,6 +11,7 @@ module qdc_scheduler
     input  qdc_part_order_t                 part_order_i,
     input  qdc_sched_entry_t                rq_sched_entry_i          [RQ_DEPTH],
     input  logic             [RQ_DEPTH-1:0] rq_sched_older_same_part_i[RQ_DEPTH],
+    input  logic             [RQ_DEPTH-1:0] rq_sched_cap_exempt_i,
     input  qdc_sched_entry_t                wq_sched_entry_i          [WQ_DEPTH],
     input  logic             [WQ_DEPTH-1:0] wq_sched_older_same_part_i[WQ_DEPTH],
     input  logic             [QCOUNT_W-1:0] wq_sched_progress_count_i,
@@ -21,7 +22,8 @@ module qdc_scheduler
     input  logic                            ref_sched_init_done_i,
     output qdc_col_pick_t                   sched_col_pick_o,
     output qdc_row_pick_t                   sched_row_pick_o          [       2],
-    output logic                            sched_acct_write_mode_o
+    output logic                            sched_acct_write_mode_o,
+    output logic          [RQ_INTERNAL-1:0] sched_rq_grant_owner_o  // fill indexes
 );
 
   localparam int unsigned ROW_PICKS = 2;
@@ -128,6 +130,8 @@ module qdc_scheduler
   logic                reserved_act_ready;
   logic [RQ_DEPTH-1:0] rq_reserve_owner;
   logic [WQ_DEPTH-1:0] wq_reserve_owner;
+  logic [RQ_DEPTH-1:0] rq_grant_owner;
+  logic [WQ_DEPTH-1:0] wq_grant_owner;
   logic [NUM_BANK-1:0] bank_protected;
   logic [RQ_DEPTH-1:0] rq_entry_valid;
   logic [WQ_DEPTH-1:0] wq_entry_valid;
@@ -165,8 +169,6 @@ module qdc_scheduler
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .write_mode_i             (write_mode),
-      .part_capped_i            (part_order_i.capped),
-      .part_act_limited_i       (part_order_i.act_limited),
       .rq_entry_valid_i         (rq_entry_valid),
       .wq_entry_valid_i         (wq_entry_valid),
       .protect_yield_i          (protect_yield),
@@ -195,6 +197,8 @@ module qdc_scheduler
       .reserved_act_ready_o     (reserved_act_ready),
       .rq_reserve_owner_o       (rq_reserve_owner),
       .wq_reserve_owner_o       (wq_reserve_owner),
+      .rq_grant_owner_o         (rq_grant_owner),
+      .wq_grant_owner_o         (wq_grant_owner),
       .bank_protected_o         (bank_protected),
       .sched_col_ap_o           (sched_col_ap),
       .bank_idle_s1a_o          (bank_idle_s1a)
@@ -216,6 +220,16 @@ module qdc_scheduler
       end
     end
   end
+
+  // ENTRIES NOT HELD BY CAPS
+  // Owners of row-miss grants finish their row miss under a cap or ACT limit, and the read queue
+  // names the fills that a read of another partition waits on.
+  logic [RQ_DEPTH-1:0] rq_unheld;
+  logic [WQ_DEPTH-1:0] wq_unheld;
+
+  assign rq_unheld = rq_grant_owner | rq_sched_cap_exempt_i;
+  assign wq_unheld = wq_locked_q | wq_grant_owner;
+  assign sched_rq_grant_owner_o = rq_grant_owner[RQ_DEPTH-1:RQ_HOST];
 
   // S1A CANDIDATES
   logic [RQ_DEPTH-1:0] rq_col_oldest_s1a;
@@ -241,7 +255,7 @@ module qdc_scheduler
       .write_mode_i          (write_mode),
       .entry_i               (rq_sched_entry_i),
       .older_same_part_i     (rq_sched_older_same_part_i),
-      .locked_i              ('0),
+      .locked_i              (rq_unheld),
       .part_capped_i         (part_order_i.capped),
       .part_act_limited_i    (part_order_i.act_limited),
       .part_urgent_i         (part_order_i.urgent),
@@ -290,7 +304,7 @@ module qdc_scheduler
       .write_mode_i          (write_mode),
       .entry_i               (wq_sched_entry_i),
       .older_same_part_i     (wq_sched_older_same_part_i),
-      .locked_i              (wq_locked_q),
+      .locked_i              (wq_unheld),
       .part_capped_i         (part_order_i.capped),
       .part_act_limited_i    (part_order_i.act_limited),
       .part_urgent_i         (part_order_i.urgent),

@@ -27,5 +27,7 @@ bind qdc_scheduler qdc_scheduler_checker u_scheduler_checker (
     .force_write_i       (wq_sched_force_write_i),
     .reserved_act_ready_i(reserved_act_ready),
     .rq_act_plain_i      (u_rq_select.act_plain),
-    .wq_act_plain_i      (u_wq_select.act_plain)
+    .wq_act_plain_i      (u_wq_select.act_plain),
+    .rq_unheld_i         (rq_unheld),
+    .wq_unheld_i         (wq_unheld)
 );

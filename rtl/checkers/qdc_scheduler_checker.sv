@@ -2,7 +2,7 @@
 module qdc_scheduler_checker
   import qdc_pkg::*;
 #(
-    localparam int unsigned OWNER_W = 2 + RQ_IDX_W + PART_W
+    localparam int unsigned OWNER_W = 2 + RQ_IDX_W
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -34,7 +34,9 @@ module qdc_scheduler_checker
     input logic                            force_write_i,
     input logic                            reserved_act_ready_i,
     input logic             [RQ_DEPTH-1:0] rq_act_plain_i,
-    input logic             [WQ_DEPTH-1:0] wq_act_plain_i
+    input logic             [WQ_DEPTH-1:0] wq_act_plain_i,
+    input logic             [RQ_DEPTH-1:0] rq_unheld_i,
+    input logic             [WQ_DEPTH-1:0] wq_unheld_i
 );
 
   // START OF CHECKS
@@ -195,6 +197,27 @@ module qdc_scheduler_checker
     end
   end
 
+  // ENTRIES NOT HELD
+  // Grant owners and fills that a read of another partition waits on pass the cap and the ACT
+  // limit as well.
+  logic [RQ_DEPTH-1:0] rq_unheld_q[2];
+  logic [WQ_DEPTH-1:0] wq_unheld_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rq_unheld_q <= '{default: '0};
+      wq_unheld_q <= '{default: '0};
+    end else begin
+      rq_unheld_q <= '{rq_unheld_i, rq_unheld_q[0]};
+      wq_unheld_q <= '{wq_unheld_i, wq_unheld_q[0]};
+    end
+  end
+
+  function automatic logic unheld(input logic write, input logic [RQ_IDX_W-1:0] idx);
+    return write ? (locked_q[1][idx[WQ_IDX_W-1:0]] || wq_unheld_q[1][idx[WQ_IDX_W-1:0]])
+        : rq_unheld_q[1][idx];
+  endfunction
+
   // ONE COLUMN PICK
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) !(rq_col_valid_i && wq_col_valid_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) $onehot0(rq_col_win_i));
@@ -275,8 +298,7 @@ module qdc_scheduler_checker
          || ((col.tag.kind == RTAG_FILL) && (col.tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX))));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      col.valid && !col_scrub_owned && !(col.write && locked_q[1][col.idx[WQ_IDX_W-1:0]])
-      |-> !capped_q[1][col.part]);
+      col.valid && !col_scrub_owned && !unheld(col.write, col.idx) |-> !capped_q[1][col.part]);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       col.valid |-> !block_q[1][col.bank]);
@@ -284,7 +306,7 @@ module qdc_scheduler_checker
   for (genvar lane = 0; lane < ROW_PICKS; lane++) begin : gen_row_gate
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         row[lane].valid && !row[lane].pre && row[lane].charged
-        |-> ((row[lane].write && locked_q[1][row[lane].idx[WQ_IDX_W-1:0]])
+        |-> (unheld(row[lane].write, row[lane].idx)
              || (!act_limited_q[1][row[lane].part] && !capped_q[1][row[lane].part]))
             && !block_q[1][row[lane].bank]);
   end
@@ -336,15 +358,12 @@ module qdc_scheduler_checker
     logic                valid;
     logic                write;
     logic [RQ_IDX_W-1:0] idx;
-    logic [PART_W-1:0]   part;
   } qdc_bank_owner_t;
 
   // Release causes, one bit each
   typedef struct packed {
     logic act;
     logic left;
-    logic capped;
-    logic act_limited;
     logic blocked;
     logic read_mode;
     logic lapse;
@@ -354,7 +373,6 @@ module qdc_scheduler_checker
     logic column;
     logic precharge;
     logic left;
-    logic capped;
     logic blocked;
     logic read_mode;
     logic lapse;
@@ -454,8 +472,6 @@ module qdc_scheduler_checker
       reserve_cause.act = act_here;
       reserve_cause.left = !(reserve[b].write ? wq_sched_entry_i[reserve[b].idx[WQ_IDX_W-1:0]].valid
                                               : rq_sched_entry_i[reserve[b].idx].valid);
-      reserve_cause.capped = part_order_i.capped[reserve[b].part];
-      reserve_cause.act_limited = part_order_i.act_limited[reserve[b].part];
       reserve_cause.blocked = ref_sched_block_i[b];
       reserve_cause.read_mode = reserve[b].write && !write_mode_i;
       reserve_cause.lapse = reserve_age_q >= AGE_W'(GRANT_LAPSE - 1);
@@ -466,7 +482,6 @@ module qdc_scheduler_checker
       protect_cause.precharge = pre_here || maint_close;
       protect_cause.left = !(protect[b].write ? wq_sched_entry_i[protect[b].idx[WQ_IDX_W-1:0]].valid
                                               : rq_sched_entry_i[protect[b].idx].valid);
-      protect_cause.capped = part_order_i.capped[protect[b].part];
       protect_cause.blocked = ref_sched_block_i[b];
       protect_cause.read_mode = protect[b].write && !write_mode_i;
       protect_cause.lapse = protect_age_q >= AGE_W'(GRANT_LAPSE - 1);
@@ -606,11 +621,6 @@ module qdc_scheduler_checker
 
   c_grant_reserve_left :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.left);
-  c_grant_reserve_capped :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.capped);
-  c_grant_reserve_act_limited :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-      reserve_freed_any.act_limited);
   c_grant_reserve_blocked :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) reserve_freed_any.blocked);
   c_grant_reserve_read_mode :
@@ -620,8 +630,6 @@ module qdc_scheduler_checker
 
   c_grant_protect_left :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.left);
-  c_grant_protect_capped :
-  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.capped);
   c_grant_protect_blocked :
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) protect_freed_any.blocked);
   c_grant_protect_read_mode :
