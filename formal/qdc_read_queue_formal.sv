@@ -9,6 +9,8 @@ module qdc_read_queue_formal
     input qdc_wq_lookup_t                 wq_rq_lookup_i,
     input qdc_fill_req_t                  wq_rq_fill_req_i,
     input logic            [WQ_DEPTH-1:0] wq_rq_fill_full_i,
+    input logic            [WQ_DEPTH-1:0] wq_rq_fill_foreign_i,
+    input logic         [RQ_INTERNAL-1:0] sched_rq_grant_owner_i,
     input logic            [NUM_PART-1:0] part_capped_i,
     input logic            [NUM_PART-1:0] part_act_limited_i,
     input logic                           scrub_rq_valid_i,
@@ -33,6 +35,7 @@ module qdc_read_queue_formal
   qdc_rd_cpl_t                  rq_rb_cpl;
   qdc_fill_abort_t              rq_wq_fill_abort;
   qdc_fill_abort_t              rq_wq_fill_withdraw;
+  logic             [DEPTH-1:0] rq_sched_cap_exempt;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANE; lane++) begin
@@ -53,6 +56,8 @@ module qdc_read_queue_formal
       .wq_rq_fill_req_i          (wq_rq_fill_req_i),
       .rq_wq_fill_ready_o        (rq_wq_fill_ready),
       .wq_rq_fill_full_i         (wq_rq_fill_full_i),
+      .wq_rq_fill_foreign_i      (wq_rq_fill_foreign_i),
+      .sched_rq_grant_owner_i    (sched_rq_grant_owner_i),
       .part_capped_i             (part_capped_i),
       .part_act_limited_i        (part_act_limited_i),
       .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
@@ -64,6 +69,7 @@ module qdc_read_queue_formal
       .phy_fatal_i               (phy_fatal_i),
       .rq_sched_entry_o          (rq_sched_entry),
       .rq_sched_older_same_part_o(rq_sched_older),
+      .rq_sched_cap_exempt_o     (rq_sched_cap_exempt),
       .rq_wq_pending_o           (rq_wq_pending),
       .rq_wq_addr_o              (rq_wq_addr),
       .rq_rb_cpl_o               (rq_rb_cpl),

@@ -41,6 +41,7 @@ module qdc_write_queue_formal
   qdc_wq_lookup_t                  wq_rq_lookup;
   qdc_fill_req_t                   wq_rq_fill_req;
   logic             [WQ_DEPTH-1:0] wq_rq_fill_full;
+  logic             [WQ_DEPTH-1:0] wq_rq_fill_foreign;
   qdc_wr_data_t                    wq_enc_data;
   qdc_fwd_t                        wq_rb_fwd;
   qdc_sched_entry_t                wq_sched_entry          [WQ_DEPTH];
@@ -81,6 +82,7 @@ module qdc_write_queue_formal
       .rq_wq_fill_abort_i        (rq_wq_fill_abort_i),
       .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw_i),
       .wq_rq_fill_full_o         (wq_rq_fill_full),
+      .wq_rq_fill_foreign_o      (wq_rq_fill_foreign),
       .dec_out_i                 (dec_out_i),
       .sched_col_pick_i          (sched_col_pick_i),
       .tc_issue_i                (tc_issue),

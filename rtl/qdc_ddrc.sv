@@ -239,6 +239,9 @@ module qdc_ddrc
   qdc_fill_abort_t rq_wq_fill_abort;
   qdc_fill_abort_t rq_wq_fill_withdraw;
   logic [WQ_DEPTH-1:0] wq_rq_fill_full;
+  logic [WQ_DEPTH-1:0] wq_rq_fill_foreign;
+  logic [RQ_DEPTH-1:0] rq_sched_cap_exempt;
+  logic [RQ_INTERNAL-1:0] sched_rq_grant_owner;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t  rq_wq_addr           [RQ_DEPTH];
   logic            scrub_rq_valid;
@@ -256,6 +259,8 @@ module qdc_ddrc
     .wq_rq_fill_req_i          (wq_rq_fill_req),
     .rq_wq_fill_ready_o        (rq_wq_fill_ready),
     .wq_rq_fill_full_i         (wq_rq_fill_full),
+    .wq_rq_fill_foreign_i      (wq_rq_fill_foreign),
+    .sched_rq_grant_owner_i    (sched_rq_grant_owner),
     .part_capped_i             (part_order.capped),
     .part_act_limited_i        (part_order.act_limited),
     .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
@@ -267,6 +272,7 @@ module qdc_ddrc
     .phy_fatal_i               (phy_fatal),
     .rq_sched_entry_o          (rq_sched_entry),
     .rq_sched_older_same_part_o(rq_sched_older_same_part),
+    .rq_sched_cap_exempt_o     (rq_sched_cap_exempt),
     .rq_wq_pending_o           (rq_wq_pending),
     .rq_wq_addr_o              (rq_wq_addr),
     .rq_rb_cpl_o               (rq_rb_cpl),
@@ -292,6 +298,7 @@ module qdc_ddrc
     .rq_wq_fill_abort_i        (rq_wq_fill_abort),
     .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw),
     .wq_rq_fill_full_o         (wq_rq_fill_full),
+    .wq_rq_fill_foreign_o      (wq_rq_fill_foreign),
     .dec_out_i                 (dec_out),
     .sched_col_pick_i          (sched_col_pick),
     .tc_issue_i                (tc_issue),
@@ -330,6 +337,7 @@ module qdc_ddrc
     .part_order_i              (part_order),
     .rq_sched_entry_i          (rq_sched_entry),
     .rq_sched_older_same_part_i(rq_sched_older_same_part),
+    .rq_sched_cap_exempt_i     (rq_sched_cap_exempt),
     .wq_sched_entry_i          (wq_sched_entry),
     .wq_sched_older_same_part_i(wq_sched_older_same_part),
     .wq_sched_progress_count_i (wq_sched_progress_count),
@@ -340,7 +348,8 @@ module qdc_ddrc
     .ref_sched_init_done_i     (ref_sched_init_done),
     .sched_col_pick_o          (sched_col_pick),
     .sched_row_pick_o          (sched_row_pick),
-    .sched_acct_write_mode_o   (sched_acct_write_mode)
+    .sched_acct_write_mode_o   (sched_acct_write_mode),
+    .sched_rq_grant_owner_o    (sched_rq_grant_owner)
   );
 
   // TIMING CHECKER

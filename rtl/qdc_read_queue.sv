@@ -11,6 +11,8 @@ module qdc_read_queue
     input  qdc_fill_req_t                   wq_rq_fill_req_i,
     output logic                            rq_wq_fill_ready_o,
     input  logic             [WQ_DEPTH-1:0] wq_rq_fill_full_i,
+    input  logic             [WQ_DEPTH-1:0] wq_rq_fill_foreign_i,
+    input  logic          [RQ_INTERNAL-1:0] sched_rq_grant_owner_i,  // fills only
     input  logic             [NUM_PART-1:0] part_capped_i,
     input  logic             [NUM_PART-1:0] part_act_limited_i,
     output qdc_fill_abort_t                 rq_wq_fill_withdraw_o,
@@ -22,6 +24,7 @@ module qdc_read_queue
     input  logic                            phy_fatal_i,
     output qdc_sched_entry_t                rq_sched_entry_o          [   DEPTH],
     output logic             [   DEPTH-1:0] rq_sched_older_same_part_o[   DEPTH],
+    output logic             [   DEPTH-1:0] rq_sched_cap_exempt_o,
     output logic             [   DEPTH-1:0] rq_wq_pending_o,
     output qdc_dram_addr_t                  rq_wq_addr_o              [   DEPTH],
     output qdc_rd_cpl_t                     rq_rb_cpl_o,
@@ -163,7 +166,12 @@ module qdc_read_queue
   // write-back's fill is held by no partition. The entry is first hidden from the scheduler
   // and retired three cycles later, because an RD picked before it was hidden can still reach
   // tc_issue two cycles after the hiding. Such an RD completes the fill as usual.
+  // A fill that a read of another partition waits on, or that owns a row-miss grant, is not
+  // held by its partition and is kept.
   localparam int unsigned HIDE_WAIT = 2;
+
+  logic            [RQ_INTERNAL-1:0] fill_foreign;
+  logic            [RQ_INTERNAL-1:0] exempt_q;
 
   logic            [RQ_INTERNAL-1:0] hidden_q;
   logic            [RQ_INTERNAL-1:0] hidden_d;
@@ -183,10 +191,11 @@ module qdc_read_queue
           && (tag_q[RQ_HOST+k].kind == RTAG_FILL);
       scrub_owned = tag_q[RQ_HOST+k].idx == RQ_IDX_W'(WQ_SCRUB_IDX);
       part = part_q[RQ_HOST+k];
+      fill_foreign[k] = wq_rq_fill_foreign_i[tag_q[RQ_HOST+k].idx[WQ_IDX_W-1:0]];
       withdraw_want[k] = is_fill && !phy_fatal_i && !rd_issue_onehot[RQ_HOST+k]
           && (wq_rq_fill_full_i[tag_q[RQ_HOST+k].idx[WQ_IDX_W-1:0]]
-              || (!scrub_owned && (part_capped_i[part]
-                                   || (part_act_limited_i[part] && !hit[RQ_HOST+k]))));
+              || (!scrub_owned && !fill_foreign[k] && !sched_rq_grant_owner_i[k]
+                  && (part_capped_i[part] || (part_act_limited_i[part] && !hit[RQ_HOST+k]))));
       withdraw_ready[k] = hidden_q[k] && (hide_count_q[k] == 2'(HIDE_WAIT))
           && !rd_issue_onehot[RQ_HOST+k] && !phy_fatal_i;
     end
@@ -212,6 +221,21 @@ module qdc_read_queue
       hidden_d[k] = (hidden_q[k] || withdraw_want[k]) && valid_q[RQ_HOST+k]
           && !rd_issue_onehot[RQ_HOST+k] && !withdraw_onehot[RQ_HOST+k]
           && !abort_onehot[RQ_HOST+k];
+    end
+  end
+
+  // The scheduler copy is registered, and a new fill takes its flag from the request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exempt_q <= '0;
+    end else begin
+      for (int k = 0; k < RQ_INTERNAL; k++) begin
+        if (fill_onehot[RQ_HOST+k]) begin
+          exempt_q[k] <= wq_rq_fill_foreign_i[wq_rq_fill_req_i.wq_idx];
+        end else begin
+          exempt_q[k] <= fill_foreign[k] && (tag_q[RQ_HOST+k].kind == RTAG_FILL);
+        end
+      end
     end
   end
 
@@ -367,5 +391,6 @@ module qdc_read_queue
   assign rq_rb_cpl_o           = rb_cpl_q;
   assign rq_wq_fill_abort_o    = fill_abort_q;
   assign rq_wq_fill_withdraw_o = fill_withdraw_q;
+  assign rq_sched_cap_exempt_o = {exempt_q, RQ_HOST'(0)};
 
 endmodule

@@ -11,10 +11,7 @@ module qdc_write_queue
     input  logic                            scrub_wq_valid_i,
     input  qdc_dram_addr_t                  scrub_wq_addr_i,
     output logic                            wq_scrub_accept_o,
-    // Only the index and address of a read install are needed for its lookup
-    /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_rd_install_t                 fe_rq_install_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output qdc_wq_lookup_t                  wq_rq_lookup_o,
     input  logic             [RQ_DEPTH-1:0] rq_wq_pending_i,
     input  qdc_dram_addr_t                  rq_wq_addr_i              [RQ_DEPTH],
@@ -23,6 +20,7 @@ module qdc_write_queue
     input  qdc_fill_abort_t                 rq_wq_fill_abort_i,
     input  qdc_fill_abort_t                 rq_wq_fill_withdraw_i,
     output logic             [WQ_DEPTH-1:0] wq_rq_fill_full_o,
+    output logic             [WQ_DEPTH-1:0] wq_rq_fill_foreign_o,
     // A fill takes only its tag, data and ue from the decoder, and a pick locks by its index
     /* verilator lint_off UNUSEDSIGNAL */
     input  qdc_dec_out_t                    dec_out_i,
@@ -109,6 +107,8 @@ module qdc_write_queue
   logic [RQ_DEPTH-1:0] wait_d[WQ_DEPTH];
   qdc_dram_addr_t addr_q[WQ_DEPTH];
   logic [PART_W-1:0] part_q[WQ_DEPTH];
+  logic [WQ_DEPTH-1:0] foreign_q;  // a read of another partition waits on the entry
+  logic [WQ_DEPTH-1:0] foreign_d;
   logic [WQ_DEPTH-1:0] hit;
   logic [WQ_DEPTH-1:0] sched_valid_q;
   logic [WQ_DEPTH-1:0] progress_q;
@@ -365,11 +365,13 @@ module qdc_write_queue
   // partition asks for none. A request not yet taken is withdrawn here once its partition is
   // held or its entry has been filled by host bytes, and one already taken is withdrawn by the
   // read queue. The scrub write-back in entry 63 belongs to no partition and is never held.
+  // Neither is an entry that a read of another partition waits on, because that read would
+  // otherwise wait for the writer's next window.
   assign part_held = part_capped_i | part_act_limited_i;
 
   always_comb begin
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      entry_held[e] = part_held[part_q[e]] && (e != WQ_SCRUB_IDX);
+      entry_held[e] = part_held[part_q[e]] && (e != WQ_SCRUB_IDX) && !foreign_q[e];
     end
   end
 
@@ -377,8 +379,7 @@ module qdc_write_queue
       & ~scrub_void_onehot & {WQ_DEPTH{!phy_fatal_i}};
   assign fill_take = fill_req_q.valid && rq_wq_fill_ready_i;
   assign fill_withdraw = fill_req_q.valid && !fill_take
-      && ((part_held[fill_req_q.part] && (fill_req_q.wq_idx != WQ_IDX_W'(WQ_SCRUB_IDX)))
-          || fill_unneeded[fill_req_q.wq_idx]);
+      && (entry_held[fill_req_q.wq_idx] || fill_unneeded[fill_req_q.wq_idx]);
   assign fill_load = (|fill_need) && (!fill_req_q.valid || fill_take);
   assign fill_load_onehot = fill_load ? fill_oldest : '0;
   assign fill_load_idx = encode(fill_oldest);
@@ -448,6 +449,13 @@ module qdc_write_queue
     end
     wait_d[WQ_SCRUB_IDX] |= scrub_bypass_wait;
 
+    foreign_d = foreign_q & ~alloc_onehot;
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      if (fe_rq_install_i.valid && lookup_match[e] && (part_q[e] != fe_rq_install_i.part)) begin
+        foreign_d[e] = 1'b1;
+      end
+    end
+
     scrub_open_d = valid_d[WQ_SCRUB_IDX] && newest_d[WQ_SCRUB_IDX] && !(|mask_d[WQ_SCRUB_IDX])
         && !fill_done_d[WQ_SCRUB_IDX];
     if (alloc_onehot[WQ_SCRUB_IDX]) begin
@@ -469,6 +477,7 @@ module qdc_write_queue
       poison_q       <= '0;
       pred_valid_q   <= '0;
       full_q         <= '0;
+      foreign_q      <= '0;
       scrub_open_q   <= 1'b0;
       scrub_behind_q <= '0;
       scrub_void_q   <= 1'b0;
@@ -483,6 +492,7 @@ module qdc_write_queue
       poison_q       <= poison_d;
       pred_valid_q   <= pred_valid_d;
       full_q         <= full_d;
+      foreign_q      <= foreign_d;
       scrub_open_q   <= scrub_open_d;
       scrub_behind_q <= scrub_behind_d;
       scrub_void_q   <= scrub_void_next[WQ_SCRUB_IDX] && !alloc_onehot[WQ_SCRUB_IDX];
@@ -732,6 +742,7 @@ module qdc_write_queue
   assign wq_rq_lookup_o = lookup_q;
   assign wq_rq_fill_req_o = fill_req_q;
   assign wq_rq_fill_full_o = fill_unneeded;
+  assign wq_rq_fill_foreign_o = foreign_q;
   assign wq_enc_data_o = '{valid: enc_valid_q, poison: enc_poison_q, data: buf_rd_data};
   assign wq_rb_fwd_o = '{valid: fwd_valid, idx: fwd_idx, err: fwd_err, data: buf_rd_data};
   assign wq_sched_progress_count_o = progress_count_q;

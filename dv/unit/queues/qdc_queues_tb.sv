@@ -54,6 +54,11 @@ module qdc_queues_tb
   qdc_fill_abort_t rq_wq_fill_abort;
   qdc_fill_abort_t rq_wq_fill_withdraw;
   logic [WQ_DEPTH-1:0] wq_rq_fill_full;
+  logic [WQ_DEPTH-1:0] wq_rq_fill_foreign;
+  // The scheduler's use of the exemption is left to the top-level tests.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RQ_DEPTH-1:0] rq_sched_cap_exempt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic rq_wq_fill_ready;
   logic [RQ_DEPTH-1:0] rq_wq_pending;
   qdc_dram_addr_t rq_wq_addr[RQ_DEPTH];
@@ -101,6 +106,8 @@ module qdc_queues_tb
       .wq_rq_fill_req_i          (wq_rq_fill_req),
       .rq_wq_fill_ready_o        (rq_wq_fill_ready),
       .wq_rq_fill_full_i         (wq_rq_fill_full),
+      .wq_rq_fill_foreign_i      (wq_rq_fill_foreign),
+      .sched_rq_grant_owner_i    ('0),
       .part_capped_i             (part_capped_i),
       .part_act_limited_i        (part_act_limited_i),
       .rq_wq_fill_withdraw_o     (rq_wq_fill_withdraw),
@@ -112,6 +119,7 @@ module qdc_queues_tb
       .phy_fatal_i               (phy_fatal_i),
       .rq_sched_entry_o          (rq_sched_entry),
       .rq_sched_older_same_part_o(rq_sched_older_same_part),
+      .rq_sched_cap_exempt_o     (rq_sched_cap_exempt),
       .rq_wq_pending_o           (rq_wq_pending),
       .rq_wq_addr_o              (rq_wq_addr),
       .rq_rb_cpl_o               (rq_rb_cpl_o),
@@ -137,6 +145,7 @@ module qdc_queues_tb
       .rq_wq_fill_abort_i        (rq_wq_fill_abort),
       .rq_wq_fill_withdraw_i     (rq_wq_fill_withdraw),
       .wq_rq_fill_full_o         (wq_rq_fill_full),
+      .wq_rq_fill_foreign_o      (wq_rq_fill_foreign),
       .dec_out_i                 (dec_out_i),
       .sched_col_pick_i          (sched_col_pick_i),
       .tc_issue_i                (tc_issue),

@@ -134,7 +134,8 @@ class Bench:
         self.held_by_act_limit = act_limited
 
     def held(self, entry) -> bool:
-        return entry.part in self.held_parts
+        # a read of another partition waiting on the entry lifts the hold from its fill
+        return entry.part in self.held_parts and not getattr(entry, "foreign", False)
 
     def rq_offered(self, idx: int) -> bool:
         return bool(val(self.dut.rq_sched_valid_o) >> idx & 1)
@@ -210,6 +211,8 @@ class Bench:
         assert len(self.reads_now) <= 1, "one read install per cycle"
         for idx, line, part in self.reads_now:
             forwarded = None if self.fatal else model.lookup(cycle, idx, line)
+            if forwarded and model.reads[idx].entry.part != part:
+                model.reads[idx].entry.foreign = True
             self.log.append((cycle, "lookup", idx, hex(line), forwarded))
             rd_install = bus.pack("rd_install", valid=1, idx=idx, part=part, addr=line)
             self.expect_lookup = (idx, forwarded)

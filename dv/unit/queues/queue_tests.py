@@ -522,6 +522,48 @@ async def test_capped_fill_withdrawn_from_read_queue(dut):
 
 
 @cocotb.test()
+async def test_capped_fill_for_other_partition_read(dut):
+    """A read of another partition lifts the cap from the fill it waits on.
+
+    Partition 1 is capped when it writes half of a line, so its entry asks for no fill. Partition
+    5 then reads the line, and the fill goes out and the read is forwarded while the cap stays.
+    Partition 4's fills in the read queue are kept under its cap where partition 2 reads their
+    lines, and the others are withdrawn.
+    """
+    tb = await bench(dut)
+    tb.hold_partitions({1})
+    tb.model.dram[LINE_B] = pattern(0xB1)
+    tb.write(LINE_B, HIGH_HALF, pattern(9), part=1)
+    await tb.step()
+    await tb.step(PROGRESS_WAIT)
+    assert tb.entry_of(LINE_B).fill == "idle", "capped partition sent a fill"
+    tb.read(0, LINE_B, part=5)
+    await tb.step()
+    await until(tb, lambda: 0 in tb.model.forwarded, limit=60)
+
+    tb.auto_fill = False
+    lines = [distinct_line(40 + n) for n in range(4)]
+    for n, line in enumerate(lines):
+        tb.write(line, LOW_HALF, pattern(0x40 + n), part=4)
+        await tb.step()
+    await until(tb, lambda: all(id(tb.entry_of(line)) in tb.fill_rq_idx for line in lines))
+    for n, line in enumerate(lines[:2]):
+        tb.read(1 + n, line, part=2)
+        await tb.step()
+    await tb.step(PROGRESS_WAIT)
+    tb.hold_partitions({1, 4})
+    await until(tb, lambda: tb.withdrawals == 2, limit=20)
+    await tb.step(PROGRESS_WAIT)
+    assert tb.withdrawals == 2, "fill withdrawn while a read of another partition waits on it"
+    assert all(tb.entry_of(line).fill == "out" for line in lines[:2])
+    tb.auto_fill = True
+    await until(tb, lambda: {1, 2} <= set(tb.model.forwarded), limit=60)
+    tb.hold_partitions(set())
+    await tb.drain()
+    assert tb.model.dram[LINE_B] == (pattern(0xB1) & LOW_HALF_BITS) | (pattern(9) & ~LOW_HALF_BITS)
+
+
+@cocotb.test()
 async def test_filled_entry_drops_its_fill(dut):
     """A fill whose entry a later write fills is dropped before its RD, and the WR goes without it."""
     tb = await bench(dut)
