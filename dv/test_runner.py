@@ -174,6 +174,11 @@ TESTS = {
         "test_init_state_mix",
         "test_init_state_events",
     ],
+    "test_liveness": [
+        "test_liveness_hit_cap_one",
+        "test_liveness_writes_beside_urgent_reader",
+        "test_liveness_auto_precharge_last_read",
+    ],
 }
 
 # Tests run from several random initial states with the same stimulus, whose command and response logs must match.
