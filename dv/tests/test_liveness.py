@@ -4,7 +4,7 @@ import random
 import cocotb
 
 from qdc_tb import ecc_ref
-from qdc_tb.device_model import CMD_ACT, CMD_RD, CMD_WR, Timing
+from qdc_tb.device_model import CMD_ACT, CMD_PRE, CMD_RD, CMD_WR, Timing
 from qdc_tb.env import REG_PART_CFG0, REG_PART_COMMIT, Config, PartitionStream, TopEnv
 from qdc_tb.part_model import NUM_PART, AcctCfg, PartCfg
 from qdc_tb.tlm import STRB_ALL, Tlm
@@ -42,8 +42,10 @@ def check_stall(env, since):
     """Fails once requests have been outstanding for STALL_LIMIT cycles with no RD or WR."""
     last = max(since, env.device.column_cycles[-1] if env.device.column_cycles else 0)
     if in_flight(env) and env.cycle - last > STALL_LIMIT:
-        raise AssertionError(
-            f"no RD or WR from cycle {last} to {env.cycle} with {env.tlm.outstanding()} requests outstanding")
+        rows = [command for command in env.device.trace[-400:] if command.cycle > last
+                and command.code in (CMD_ACT, CMD_PRE)]
+        raise AssertionError(f"no RD or WR from cycle {last} to {env.cycle} with {env.tlm.outstanding()} requests "
+                             f"outstanding, {len(rows)} of the last 400 commands are ACTs and PREs in that time")
 
 
 async def random_mix(env, rng, lines, cycles, read_share=0.55, partial_share=0.2, ids=6, partitions=4, depth=8):
@@ -189,6 +191,26 @@ def writes_to(env, rng, part, bank_groups):
                                data=rng.randbytes(64))
 
     return make
+
+
+def five_banks(config, rng):
+    """30 lines in 5 banks x 3 rows of both ranks."""
+    banks = rng.sample([(rank, bg, ba) for rank in range(2) for bg in range(8) for ba in range(4)], 5)
+    rows = rng.sample(range(1 << config.row_bits), 3)
+    places = [(bank, row) for bank in banks for row in rows]
+    return [config.encode(*bank, row, rng.randrange(128)) for bank, row in (rng.choice(places) for _ in range(30))]
+
+
+@cocotb.test()
+async def test_liveness_forced_batch_urgent_read(dut):
+    # MIN_WR_BATCH 0 and zero row costs keep partitions urgent while a read waits on an unsent write, so the
+    # forced batch meets an urgent read in its first cycle.
+    config = Config(timing=Timing(t_rfc=300, t_refi=640, postpone_max=7), wm_high=1, wm_low=0, min_wr_batch=0,
+                    auto_precharge=True, ref_same_bank=True)
+    parts = {part: PartCfg(floor_pct=10) for part in range(6)}
+    await seed_sweep(dut, config, [SEED * 1000 + 5000 + index for index in range(4)], 2500, parts=parts,
+                     acct=AcctCfg(act_cost=0, pre_cost=0), footprint=five_banks, partial_share=0.3, ids=8, partitions=6,
+                     depth=16)
 
 
 # AUTO-PRECHARGE
