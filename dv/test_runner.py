@@ -180,6 +180,12 @@ TESTS = {
         "test_liveness_forced_batch_urgent_read",
         "test_liveness_auto_precharge_last_read",
     ],
+    "test_limits": [
+        "test_limits_zero_ceiling_refused",
+        "test_limits_zero_act_limit_refused",
+        "test_limits_capped_partial_write_forwarded",
+        "test_limits_capped_row_miss_completes",
+    ],
 }
 
 # Tests run from several random initial states with the same stimulus, whose command and response logs must match.
