@@ -130,6 +130,13 @@ test_phy_ready: ``test_phy_ready_single_low_*``                         one low 
 test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scrub write-back's WR dropped by phy_ready as a host write to its line arrives, host bytes land last, latency logged
 test_init_state: ``test_init_state_mix``                                six partitions' mixed traffic with partial writes, same-bank refresh, RFM, a floor, a ceiling, an ACT limit and scrub from three random initial states, the same commands in every cycle and the same B and R responses and data
 test_init_state: ``test_init_state_events``                             the mix with all-bank refresh and RFMab, phy_ready low in bursts, CTRL.ENABLE cleared and set under traffic, an APB reset in a register read, a core reset under traffic and a fatal PHY error at the end with SLVERR for every later request, from three random initial states, the same commands in every cycle and the same B and R responses and data
+test_liveness: ``test_liveness_hit_cap_one``                            six traffic seeds from reset with HIT_CAP 1 and SCHED_WM 21/7/7, no 1,000 cycles without a RD or WR while requests wait
+test_liveness: ``test_liveness_writes_beside_urgent_reader``            writers below WM_HIGH beside an urgent reader on row misses, WRs in every 2,000 cycles and every write in the DRAM
+test_liveness: ``test_liveness_forced_batch_urgent_read``               WM_HIGH 1 and MIN_WR_BATCH 0 with floors on six partitions, forced batches while urgent reads wait
+test_liveness: ``test_liveness_auto_precharge_last_read``               four reads of a closed row taken in consecutive cycles, one ACT and auto-precharge on the last RD only
+test_limits: ``test_limits_zero_*``                                     PART_CFG writes with CEIL_PCT 0 or ACT_LIMIT 0 give PSLVERR and leave the staged word
+test_limits: ``test_limits_capped_partial_write_forwarded``             a read of another partition's partial write, made while its partition is capped, returns within 1,000 cycles
+test_limits: ``test_limits_capped_row_miss_completes``                  reads of a partition whose PRE or ACT alone passes its ceiling return within 4 windows beside a busy bank
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches
