@@ -176,6 +176,7 @@ TESTS = {
     ],
     "test_liveness": [
         "test_liveness_hit_cap_one",
+        "test_liveness_hit_cap_three",
         "test_liveness_writes_beside_urgent_reader",
         "test_liveness_forced_batch_urgent_read",
         "test_liveness_auto_precharge_last_read",

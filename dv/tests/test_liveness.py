@@ -42,10 +42,13 @@ def check_stall(env, since):
     """Fails once requests have been outstanding for STALL_LIMIT cycles with no RD or WR."""
     last = max(since, env.device.column_cycles[-1] if env.device.column_cycles else 0)
     if in_flight(env) and env.cycle - last > STALL_LIMIT:
-        rows = [command for command in env.device.trace[-400:] if command.cycle > last
-                and command.code in (CMD_ACT, CMD_PRE)]
+        row_commands = 0
+        for command in reversed(env.device.trace):
+            if command.cycle <= last:
+                break
+            row_commands += command.code in (CMD_ACT, CMD_PRE)
         raise AssertionError(f"no RD or WR from cycle {last} to {env.cycle} with {env.tlm.outstanding()} requests "
-                             f"outstanding, {len(rows)} of the last 400 commands are ACTs and PREs in that time")
+                             f"outstanding and {row_commands} ACTs and PREs issued")
 
 
 async def random_mix(env, rng, lines, cycles, read_share=0.55, partial_share=0.2, ids=6, partitions=4, depth=8):
@@ -143,6 +146,13 @@ async def test_liveness_hit_cap_one(dut):
                     wm_high=21, wm_low=7, min_wr_batch=7, hit_cap=1, idle_timeout=7, auto_precharge=True,
                     ref_same_bank=True)
     await seed_sweep(dut, config, [SEED * 1000 + 2700 + index for index in range(6)], 2500)
+
+
+@cocotb.test()
+async def test_liveness_hit_cap_three(dut):
+    config = Config(timing=Timing(t_refi=4701, pullin_max=7, **FAST_TIMING), row_bits=13, two_ranks=False,
+                    wm_high=21, wm_low=1, min_wr_batch=13, hit_cap=3, idle_timeout=40, ref_same_bank=True)
+    await seed_sweep(dut, config, [SEED * 1000 + 4600 + index for index in range(6)], 2500)
 
 
 # WRITE BATCHES BESIDE AN URGENT READER
