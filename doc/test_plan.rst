@@ -131,6 +131,7 @@ test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scru
 test_init_state: ``test_init_state_mix``                                six partitions' mixed traffic with partial writes, same-bank refresh, RFM, a floor, a ceiling, an ACT limit and scrub from three random initial states, the same commands in every cycle and the same B and R responses and data
 test_init_state: ``test_init_state_events``                             the mix with all-bank refresh and RFMab, phy_ready low in bursts, CTRL.ENABLE cleared and set under traffic, an APB reset in a register read, a core reset under traffic and a fatal PHY error at the end with SLVERR for every later request, from three random initial states, the same commands in every cycle and the same B and R responses and data
 test_liveness: ``test_liveness_hit_cap_one``                            six traffic seeds from reset with HIT_CAP 1 and SCHED_WM 21/7/7, no 1,000 cycles without a RD or WR while requests wait
+test_liveness: ``test_liveness_hit_cap_three``                          the same with HIT_CAP 3, SCHED_WM 21/1/13 and open pages
 test_liveness: ``test_liveness_writes_beside_urgent_reader``            writers below WM_HIGH beside an urgent reader on row misses, WRs in every 2,000 cycles and every write in the DRAM
 test_liveness: ``test_liveness_forced_batch_urgent_read``               WM_HIGH 1 and MIN_WR_BATCH 0 with floors on six partitions, forced batches while urgent reads wait
 test_liveness: ``test_liveness_auto_precharge_last_read``               four reads of a closed row taken in consecutive cycles, one ACT and auto-precharge on the last RD only
