@@ -32,6 +32,14 @@ async def start(dut, config, parts, acct):
     return env
 
 
+async def wait_read(env, read, limit, what):
+    start = env.cycle
+    while not read.done.is_set():
+        await env.cycles(1)
+        assert env.cycle - start <= limit, (
+            f"{what} accepted in cycle {getattr(read, 'accept_cycle', None)} not answered in {limit} cycles")
+
+
 async def wait_commit(env):
     start = env.cycle
     while await env.reg_read(REG_PART_COMMIT) & 1:
@@ -115,7 +123,7 @@ async def test_limits_capped_partial_write_forwarded(dut):
     write = env.write(line_addr(line), partial, strb=strb, wid=0x20, part=writer)
     await env.wait([write], limit=500)
     read = env.read(line_addr(line), rid=0x50, part=reader)
-    await env.wait([read], limit=FORWARD_BOUND)
+    await wait_read(env, read, FORWARD_BOUND, "read of partition 5")
     latency = read.r_cycle - read.accept_cycle
     cocotb.log.info("read of partition 5 returned after %d cycles", latency)
     assert read.responses == [RESP_OKAY]
@@ -156,7 +164,7 @@ async def test_limits_capped_row_miss_completes(dut):
     # Reads of one line, one at a time, each within the bound
     for index in range(4):
         read = env.read(line_addr(line), rid=0x40, part=capped_part)
-        await env.wait([read], limit=bound)
+        await wait_read(env, read, bound, f"read {index} of partition 4")
         latency = read.r_cycle - read.accept_cycle
         cocotb.log.info("read %d of partition 4: %d cycles", index, latency)
         assert read.responses == [RESP_OKAY]
