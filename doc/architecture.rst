@@ -69,12 +69,18 @@ Write path
   entry of a capped or ACT-limited partition requests no fill, so such a partition cannot hold the four indexes
   until its window ends. A request that the read queue has not taken yet is withdrawn when its partition becomes
   capped or ACT-limited, or when host writes fill its entry's byte mask.
+- An entry that a read of another partition has been forwarded to is marked ``foreign`` at the lookup, and the mark
+  lasts until the entry is allocated again. Its fill is held by neither the cap nor the ACT limit, so that read never
+  waits for the writer's next window. The mark goes to the read queue as ``wq_rq_fill_foreign``.
 - A fill already in the read queue is withdrawn there for the same reasons, except that ACT-limited only counts
-  while its row is closed. The read queue reads the write queue's ``full`` vector and the capped and ACT-limited
-  bits. It first hides the entry from the scheduler and retires it three cycles later, one entry per cycle, with a
-  ``rq_wq_fill_withdraw`` pulse that clears the entry's fill-busy bit. A column pick made from S1a candidates of the
-  cycle before the hiding reaches ``tc_issue`` at most two cycles after it, so freeing the index any earlier could
-  let an RD issue for a reused index. If that RD does issue, the fill completes as usual.
+  while its row is closed, and a foreign fill or one that owns a row-miss grant is kept. The read queue reads the
+  write queue's ``full`` and ``foreign`` vectors, the capped and ACT-limited bits and the bank unit's grant owners of
+  its four internal indexes. It registers a per-entry exemption for the scheduler (``rq_sched_cap_exempt``), taken
+  from the fill request in the cycle a fill is installed. It first hides the entry from the scheduler and retires it
+  three cycles later, one entry per cycle, with a ``rq_wq_fill_withdraw`` pulse that clears the entry's fill-busy bit.
+  A column pick made from S1a candidates of the cycle before the hiding reaches ``tc_issue`` at most two cycles after
+  it, so freeing the index any earlier could let an RD issue for a reused index. If that RD does issue, the fill
+  completes as usual.
 - The fill returns on ``dec_out`` with a fill tag. The write queue registers it and merges it in the next cycle
   under the inverse of the byte mask as it stands then, taking the write data buffer's write port. Host installs
   stall for that cycle, and because the stall is known a cycle ahead, install ready comes from a flop.
@@ -162,24 +168,26 @@ picks rather than issued commands:
 
 The scheduler keeps its own copy of the write queue's lock bits, set by a WR pick and cleared when the entry leaves
 the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
-before its partition reached the ceiling is picked again in the same window (TR-2).
+before its partition reached the ceiling is picked again in the same window (TR-2). The same input of the selects
+also carries the owners of row-miss grants, for both queues, and the read queue's foreign fills. All of them come
+from flops, so S1a gains no gate level.
 
 Row-miss grants live in the bank unit as two registers per bank, a reservation and a protection, each holding the
-owner's queue, entry index and partition with a 2-bit age. Both are set from the issue lanes: a charged PRE sets the
-reservation and a charged ACT the protection, so a pick that S2 dropped sets nothing. The releases are per-bank
-terms of registered inputs. A request that left is seen through its entry's valid bit, read by a 64-to-1
-multiplexer per bank and queue, and the ages step on a shared 16-cycle tick, so a grant lapses 48 to 64 cycles
-after it was set.
+owner's queue and entry index with a 2-bit age. Both are set from the issue lanes: a charged PRE sets the reservation
+and a charged ACT the protection, so a pick that S2 dropped sets nothing. The releases are per-bank terms of
+registered inputs, and neither the cap nor the ACT limit is among them. A request that left is seen through its
+entry's valid bit, read by a 64-to-1 multiplexer per bank and queue, and the ages step on a shared 16-cycle tick, so a
+grant lapses 48 to 64 cycles after it was set.
 
-S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues
-from the next state of the reservations and registers them, and passes three bank vectors: ACT-ready and not
-reserved, ACT-ready and reserved for a read, and ACT-ready and reserved for a write. An entry is a reserved ACT
-candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. A bank whose reserved ACT
-is ready takes priority in every other cycle: in that cycle S1a drops every plain ACT candidate, so the reserved
-ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and alternating keeps the cycle
-after a reserved pick for the other ACTs instead of offering the picked bank twice. This costs S1a one gate level
-and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold, because its PRE was already
-granted, but not the cap or the ACT limit.
+S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues from
+the next state of the reservations and registers them, and a second pair of masks that adds the protections, and
+passes three bank vectors: ACT-ready and not reserved, ACT-ready and reserved for a read, and ACT-ready and reserved
+for a write. An entry is a reserved ACT candidate when its owner bit is set and its bank is ACT-ready and reserved for
+its queue. A bank whose reserved ACT is ready takes priority in every other cycle: in that cycle S1a drops every plain
+ACT candidate, so the reserved ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and
+alternating keeps the cycle after a reserved pick for the other ACTs instead of offering the picked bank twice. This
+costs S1a one gate level and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold,
+because its PRE was already granted, and it ignores the cap and the ACT limit as well.
 
 The protection masks the bank's PRE flags and the idle timer's precharge flag. It yields in forced write mode,
 once the hit streak reaches HIT_CAP, and when S1a found in the cycle before that every request of the current
@@ -296,8 +304,9 @@ window-end pulse that applies staged configuration in the register file. The ord
 - Usage is held as 100 x usage in 31 bits that saturate, with the costs times 100 registered at each boundary, so
   neither comparison needs a multiply. The floor entitlement adds FLOOR_PCT x 8 every cycle. Both are cleared at the
   boundary, as are the ACT counts at each ACT-window boundary. The ceiling limit CEIL_PCT x 8 x WINDOW_LEN is a
-  registered product of the active PART_CFG and the window's length. It is not valid in a window's first cycle, so the
-  capped bits are not set in that cycle.
+  registered product of the active PART_CFG and the window's length. It is not valid in a window's first cycle, where
+  usage is still zero, so in that cycle and at the boundary the capped bit is taken from CEIL_PCT 0 alone. The
+  ACT-limited bit of an ACT window's first cycle is likewise taken from the cleared count.
 - Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
   round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
   each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside

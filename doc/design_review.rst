@@ -150,6 +150,28 @@ RV-9   After a reset of either side, the APB side links up on  high     The APB 
        access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
        write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
                                                                         after its own reset.
+RV-13  A read waits without bound on another partition's       high     An entry that a read of another partition is         top:
+       partial write. The writer is capped or ACT-limited, so           forwarded from is marked at the lookup. Its fill is  ``test_limits_capped_partial_write_forwarded``;
+       its entry requests no fill and the read queue withdraws          requested and kept whatever the writer's cap or ACT  queue:
+       a fill it holds, while the read waits to be forwarded            limit, and the scheduler lets the fill's PRE, ACT    ``test_capped_fill_for_other_partition_read``
+       from the entry. With CEIL_PCT 1 the read waits to the            and RD pass both. The fill is charged to the writer.
+       window end.
+RV-14  A CEIL_PCT 0 partition is uncapped for two cycles at    high     A PART_CFG write with CEIL_PCT 0 or ACT_LIMIT 0      top: ``test_limits_zero_ceiling_refused``,
+       every window boundary, because the cap is cleared there          gives PSLVERR with no effect. The cap at the         ``test_limits_zero_act_limit_refused``;
+       and its compare is gated off in the first cycle. Its             boundary and in the first cycle follows CEIL_PCT 0   unit: ``partition_commit`` (regs)
+       ready bits rise, and over 70 windows it takes every              alone, where usage is zero, and the ACT-limited bit
+       read entry. An ACT-limited bit is one cycle stale after          of an ACT window's first cycle follows the cleared
+       each ACT-window boundary.                                        count.
+RV-15  A row miss whose own PRE or ACT charge reaches the      high     A cap or ACT limit ends no grant. The owner's ACT    top:
+       ceiling never completes. At WINDOW_LEN 256 and both              and column command pass the cap and the ACT limit    ``test_limits_capped_row_miss_completes``,
+       costs 255 with CEIL_PCT 1, each window the PRE or ACT            and are charged, so a started row miss completes.    ``test_rowmiss``; scheduler checker:
+       caps the partition, the grant ends, and another                  The specification states the added usage and ACTs    release causes and gates
+       partition takes the bank. The ACT limit does the same            past the limits.
+       to a reservation.
+RV-16  Every pool-backed bit of a ready vector clears for a    low      Only a take at or above the partition's reserve,     top: ``test_pool_bits_on_reserve_take``;
+       cycle when a partition takes an entry below its                  which raises max(occ, RESERVE), counts against the   ``make formal``:
+       reserve, because any accepted request counted against            pool.                                                ``credit_pool_not_negative``
+       the pool.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review
@@ -296,8 +318,8 @@ LR-10  Every write is exempt while write mode is forced, so a  medium   Held wri
        its other writes going. The rule did not say whether             so. The forced-mode exemption stays, because the
        held writes count for the batch rules.                           write queue reports only that some entry forces
                                                                         write mode.
-LR-11  A capped or ACT-limited partition's unsent partial      high     Not fixed here. The wait comes from the ceiling and  not covered
-       write stalls another partition's read of the line until          ACT-limit rules, and the hold exempts fills.
+LR-11  A capped or ACT-limited partition's unsent partial      high     Fixed under RV-13. A fill that a read of another     top:
+       write stalls another partition's read of the line until          partition waits on passes the cap and the ACT limit. ``test_limits_capped_partial_write_forwarded``
        the window or ACT window ends.
 LR-12  An urgent partition is never held, so its lead grows    medium   No change needed. Every virtual time is clamped into accounting checker ``a_vt_within_span``;
        until the modular compare inverts and it appears behind          [Vmin, Vmin + 2^28] each cycle (SR-6), and LAG x     unit: ``test_virtual_time_wrap``
@@ -337,15 +359,15 @@ built.
 ====== ======================================================= ======== ==================================================== ============================================
 id     failing case                                            severity fix                                                  covered by
 ====== ======================================================= ======== ==================================================== ============================================
-RM-1   The PRE's own charge caps its partition, or the         high     Built. The reservation ends when its partition is    top: ``test_rowmiss_capped_reserver``,
-       partition reaches its ACT limit, before the reserved             capped or ACT-limited.                               ``test_rowmiss_act_limited_reserver``
-       ACT. No release applies, so the bank stays reserved to
+RM-1   The PRE's own charge caps its partition, or the         high     Built differently under RV-15. The reservation       top: ``test_rowmiss_capped_reserver``,
+       partition reaches its ACT limit, before the reserved             survives the cap and the ACT limit, and its owner's  ``test_rowmiss_act_limited_reserver``
+       ACT. No release applies, so the bank stays reserved to           ACT still issues.
        the end of the window or ACT window, and through the
        lag hold other partitions' row misses stop as well.
-RM-2   The ACT's charge caps its partition before the RD, or   high     Built. The protection ends when its request leaves   top: ``test_rowmiss_capped_reserver``;
-       the scrub fill that opened the row is withdrawn for a            or its partition is capped, and every grant lapses   scheduler checker: release causes and
-       capped partition's write. The protection keeps the row           48 to 64 cycles after it starts.                     64-cycle bound
-       open for a column command that never comes, until the
+RM-2   The ACT's charge caps its partition before the RD, or   high     Built. The protection ends when its request leaves,  top: ``test_rowmiss_capped_reserver``;
+       the scrub fill that opened the row is withdrawn for a            and every grant lapses 48 to 64 cycles after it      scheduler checker: release causes and
+       capped partition's write. The protection keeps the row           starts. Under RV-15 the owner's column command       64-cycle bound
+       open for a column command that never comes, until the            passes the cap instead of the grant ending.
        bank's refresh deadline.
 RM-3   A read holds a reservation when write mode is forced    high     Built differently. A read's reserved ACT goes in     top:
        for a write to the same bank. The read's ACT waits for           either direction, so the forced write mode and the   ``test_rowmiss_forced_write_on_read_row``

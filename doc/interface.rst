@@ -258,7 +258,8 @@ fatal PHY error                                 STATUS.PHY_FATAL set until core 
 APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
 CTRL.ENABLE or STATUS.INIT_DONE is set, CL or
-CWL out of range, SCHED_WM field out of range
+CWL out of range, SCHED_WM field out of range,
+PART_CFG with CEIL_PCT or ACT_LIMIT 0
 APB access while the core is in reset           PSLVERR
 =============================================== =========================================================
 
@@ -337,9 +338,11 @@ WO registers read as zero. Every register above 0x0FC resets to zero. Writes to 
 included, give PSLVERR. Counter words with c above 5 and offsets 0x130 to 0x1FC, 0x204 to 0x3FC and from 0x800 give
 PSLVERR on any access.
 
-PART_CFG writes go to staged copies. Writing 1 to PART_COMMIT applies every staged value together at the next
-accounting-window boundary. A commit whose reserves add up to more than 60, or in which any partition's FLOOR_PCT
-is above its CEIL_PCT, is discarded and sets STATUS.COMMIT_REFUSED, which the next successful commit clears.
+PART_CFG writes go to staged copies. CEIL_PCT must lie in 1 to 127 and ACT_LIMIT in 1 to 255. A PART_CFG write with
+either field 0 gives PSLVERR with no effect, and the staged copy keeps its value. Writing 1 to PART_COMMIT applies
+every staged value together at the next accounting-window boundary. A commit whose reserves add up to more than 60, or
+in which any partition's FLOOR_PCT is above its CEIL_PCT, is discarded and sets STATUS.COMMIT_REFUSED, which the next
+successful commit clears.
 
 Partition reserves
 ~~~~~~~~~~~~~~~~~~
@@ -361,9 +364,11 @@ not partition p is capped or ACT-limited. Error reads of one partition therefore
 partitions' reserves hold, even while they wait behind a stuck read of their ID. An error write takes no write entry
 and needs only a B response slot.
 
-The bits are registered. Bit p in cycle n + 1 counts the request taken in cycle n, so a bit stays set only while
-one more request still fits. An entry freed in cycle n may not show in the bits before cycle n + 2. After a fatal
-PHY error, writes take no entries, and every bit of ``wr_part_ready`` is set while a B response slot is free and
+The bits are registered. Bit p in cycle n + 1 counts the request taken in cycle n. A request taken when occ(p) is
+at least RESERVE(p) raises max(occ(p), RESERVE(p)) and counts against the pool, so a bit set by the pool stays set
+only while one more request still fits. A request taken below its partition's reserve leaves the pool as it was
+and clears no other partition's bit. An entry freed in cycle n may not show in the bits before cycle n + 2. After a
+fatal PHY error, writes take no entries, and every bit of ``wr_part_ready`` is set while a B response slot is free and
 the write channel is ready. Reads still take entries and count in occ(p) until their R handshake, but none needs the
 DRAM, so bit p of ``rd_part_ready`` is set when an entry is free and either occ(p) < RESERVE(p) or the pool is
 positive, whatever the cap and ACT limit of partition p. Every read completes within a bounded time after the
@@ -457,7 +462,6 @@ A reservation ends when the first of these occurs:
 - its ACT issues,
 - the request stops waiting for a DRAM command (a withdrawn fill, or an entry completed without commands after a
   fatal PHY error),
-- the request's partition is capped or ACT-limited,
 - a refresh or RFM stops ACTs to the bank,
 - the scheduler is in read mode, for a write's reservation,
 - 48 to 64 cycles have passed since the PRE issued.
@@ -466,10 +470,14 @@ A protection ends when the first of these occurs:
 
 - a column command issues to the bank,
 - the bank is precharged, by a PRE, PREab or PREsb,
-- the request stops waiting for a DRAM command, or its partition is capped,
+- the request stops waiting for a DRAM command,
 - a refresh or RFM stops column commands to the bank,
 - the scheduler is in read mode, for a write's row,
 - 48 to 64 cycles have passed since the ACT issued.
+
+A cap or ACT limit ends no grant. The charge of the owner's own PRE or ACT can reach its partition's ceiling, and
+the owner's ACT and column command then still issue and are charged, so a row miss once started always completes
+(see Partition accounting for the bounds).
 
 A request's PRE may close a protected row in three cases, because nothing else could then drain the queues or
 serve the bank: while write mode is forced, while every request of the current direction that is not capped is a
@@ -506,9 +514,10 @@ this order:
    100 x usage < FLOOR_PCT(p) x 8 x c, where c is the number of cycles elapsed in the window.
 #. Every other partition that is not capped.
 
-Within each class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time
-per partition that advances by each charge times round(4096 / WEIGHT), and serve the smallest virtual time first,
-with ties going to the lower partition number.
+Requests that the cap and the ACT limit do not hold (see below) are served in their partition's place. Within each
+class, partitions are served in proportion to WEIGHT (a weight of 0 counts as 1). We keep a virtual time per
+partition that advances by each charge times round(4096 / WEIGHT), and serve the smallest virtual time first, with
+ties going to the lower partition number.
 
 A partition is contending while it is neither capped nor activation-limited and has a request that waits for a DRAM
 command in the current direction of Scheduling: a read in read mode, a write in write mode, or a fill read in either.
@@ -542,14 +551,36 @@ still count for the write-batch rules of Scheduling, so the hold never changes t
 row work for the scrub read, which may take a row lane while every row candidate is held.
 
 A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
-capped partition gets no column or row command, and its ready bits rely on its reserve alone. Commands already picked
-when the cap is reached still issue, so the usage at the window's end is at most the ceiling plus the charges of 8
-cycles, 8 x (8 + 2 x max(ACT_COST, PRE_COST)) DRAM clocks. A CEIL_PCT of 100 or more never caps.
+capped partition gets no column or row command except those listed below, and its ready bits rely on its reserve
+alone. A CEIL_PCT of 100 or more never caps. Because CEIL_PCT is at least 1, every window starts with every partition
+uncapped, and the cap flag follows the rule from a window's first cycle.
 
 Activation limits run in their own ACT windows of ACCT_ACT_WINDOW cycles, which start with the first accounting window
 and follow back to back. Once a partition's ACTs in the current ACT window reach ACT_LIMIT(p), it gets no further ACT
-until that window ends, while commands to rows it already has open still issue. At most 12 ACTs past the limit can
-already be picked when it is reached. An activation-limited partition's ready bits rely on its reserve alone.
+and no PRE for a row miss until that window ends, except those listed below, while commands to rows it already has
+open still issue. Because ACT_LIMIT is at least 1, every ACT window starts with every partition below its limit, and
+the flag follows the rule from the window's first cycle. An activation-limited partition's ready bits rely on its
+reserve alone.
+
+The cap and the ACT limit do not hold these commands:
+
+- a WR picked before the cap was reached (see Scheduling),
+- the ACT and the column command of a request that owns a row-miss grant, so that a row miss whose PRE or ACT has
+  issued completes even when that charge reaches the ceiling or the ACTs reach the limit (see Row misses),
+- a fill read that a read of another partition waits on, with its PRE and ACT, so that no partition's read waits on
+  another partition's cap or ACT limit. The fill is charged to the writing partition as usual.
+
+Every accepted request of a capped or activation-limited partition therefore completes, either under one of these
+exceptions or after the window ends. The usage at a window's end is at most the ceiling plus these charges:
+
+- 8 x (8 + 2 x max(ACT_COST, PRE_COST)) DRAM clocks for commands already picked when the cap is reached,
+- ACT_COST + 8 for every bank reserved for the partition, and 8 for every bank protected for it, when the cap is
+  reached,
+- PRE_COST + ACT_COST + 8 for every fill that a read of another partition waits on.
+
+The ACTs in an ACT window are at most ACT_LIMIT(p) plus 12 already picked when the limit is reached, plus one for
+every bank reserved for the partition at that point, plus one for every fill that a read of another partition waits
+on.
 
 These rules give the following guarantees while a partition keeps requests queued. Its DRAM time per window is at
 least its floor share, FLOOR_PCT x 8 x WINDOW_LEN / 100 clocks, less the charges of 6 cycles, provided the floors of all
