@@ -46,6 +46,7 @@ REG_PERF = 0x400
 PERF_DRAM_TIME = 2
 PERF_CAPPED = 4
 LIMITED_NEIGHBOUR_CYCLES = 300
+LIMITED_ROW_MISSES = 10  # ACTs of the limited partition's rows that show the case
 
 
 def line_addr(line):
@@ -553,17 +554,22 @@ async def two_row_conflicts(env, banks, cycles):
     await finish(env)
 
 
-async def limited_reserver(dut, reserver, acct, name, act_limited):
+async def limited_reserver(dut, reserver, acct, name, least_forced):
     """Partition 1 under a ceiling or ACT limit beside partition 2 in two banks, with HIT_CAP 4 so that partition 1's
-    row misses get their PREs while partition 2 streams hits. A cap or ACT limit ends a reservation, and a cap ends
-    a protection as well, so only the rules that still hold are checked."""
+    row misses get their PREs while partition 2 streams hits. Neither the cap nor the ACT limit ends a grant, so
+    every reservation and protection rule is checked, and partition 1 must have opened its rows often enough to show
+    the case."""
     config = Config(timing=Timing(t_refi=QUIET_REFI), hit_cap=4, idle_timeout=255)
     env = await start(dut, config, {1: reserver, 2: PartCfg(weight=1)}, acct)
     banks = [(0, 6, 2), (1, 0, 3)]
     first = env.cycle
     await two_row_conflicts(env, banks, 3 * acct.window_len)
     log_run(env, name, first)
-    conflict_checks(env, banks, first, least_forced=10, reservations=False, protections=act_limited)
+    conflict_checks(env, banks, first, least_forced=least_forced)
+    opened = sum(1 for index, bank in enumerate(banks) for command in bank_trace(env, bank, first)
+                 if command.code == CMD_ACT and command.row == 0x50 + index)
+    cocotb.log.info("partition 1 opened its rows %d times", opened)
+    assert opened >= LIMITED_ROW_MISSES, f"partition 1 opened its rows only {opened} times"
 
     # A bank left to partition 1 until its cap or ACT limit ends would hold partition 2's reads for hundreds of
     # cycles. Unhindered, they wait for partition 1's hits, one PRE and one ACT.
@@ -576,7 +582,7 @@ async def limited_reserver(dut, reserver, acct, name, act_limited):
 async def test_rowmiss_capped_reserver(dut):
     # A 5% ceiling is reached early in each 1,000-cycle window, often between a PRE of partition 1 and its ACT.
     acct = AcctCfg(window_len=1000)
-    env = await limited_reserver(dut, PartCfg(weight=4, ceil_pct=5), acct, "capped reserver", False)
+    env = await limited_reserver(dut, PartCfg(weight=4, ceil_pct=5), acct, "capped reserver", 10)
     capped = await env.reg_read(REG_PERF + 64 + 8 * PERF_CAPPED)
     cocotb.log.info("partition 1 capped for %d cycles", capped)
     assert capped > acct.window_len, f"partition 1 was capped for only {capped} cycles"
@@ -584,9 +590,11 @@ async def test_rowmiss_capped_reserver(dut):
 
 @cocotb.test()
 async def test_rowmiss_act_limited_reserver(dut):
-    # One ACT per 48-cycle ACT window over two banks, so partition 1 is ACT-limited most of the time.
+    # One ACT per 48-cycle ACT window over two banks, so partition 1 is ACT-limited most of the time. Its PRE goes
+    # only while it has an ACT left and its row miss then completes, so few of its PREs meet queued reads of partition
+    # 2's row, and its ACTs show the case instead.
     acct = AcctCfg(window_len=1000, act_window=48)
-    await limited_reserver(dut, PartCfg(weight=4, act_limit=1), acct, "ACT-limited reserver", True)
+    await limited_reserver(dut, PartCfg(weight=4, act_limit=1), acct, "ACT-limited reserver", 0)
 
 
 async def forced_write_storm(dut, beside_stream):
