@@ -182,6 +182,16 @@ async def test_act_limit(dut):
         count = env.act_count(0, first, first + 99)
         assert count <= parts[0].act_limit + OUTPUT_LATENCY, f"ACT window at {first}: {count} ACTs"
 
+    # ACT windows run from the pulse that goes with INIT_DONE, a cycle before init_cycle. The flag in an ACT
+    # window's first cycle, sampled a cycle after its last, follows the cleared count.
+    limited = {sample.cycle: sample.act_limited & 1 for sample in env.samples}
+    ends = range(env.init_cycle - 1 + acct.act_window, env.cycle - 1, acct.act_window)
+    seen = 0
+    for end in ends:
+        assert not limited[end + 1], f"cycle {end + 1}: ACT-limited in the first cycle of an ACT window"
+        seen += limited[end]
+    assert seen >= 5, f"partition 0 was ACT-limited at only {seen} ACT-window ends"
+
 
 # VIRTUAL TIME
 
