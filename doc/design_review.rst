@@ -172,6 +172,12 @@ RV-16  Every pool-backed bit of a ready vector clears for a    low      Only a t
        cycle when a partition takes an entry below its                  which raises max(occ, RESERVE), counts against the   ``make formal``:
        reserve, because any accepted request counted against            pool.                                                ``credit_pool_not_negative``
        the pool.
+RV-17  A write allocated behind a DRAM read of its line from a medium   Not fixed. Lifting the cap from such a read would    not covered
+       capped or ACT-limited partition waits for that read's            need, in the write queue, the partition of every
+       RD, so its entry stays taken until the other                     read that a write entry waits on. The same-ID order
+       partition's window ends. A read with the same ID as an           is an interface rule.
+       earlier read of a capped partition waits for it in AR
+       order.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review

@@ -567,8 +567,9 @@ The cap and the ACT limit do not hold these commands:
 - a WR picked before the cap was reached (see Scheduling),
 - the ACT and the column command of a request that owns a row-miss grant, so that a row miss whose PRE or ACT has
   issued completes even when that charge reaches the ceiling or the ACTs reach the limit (see Row misses),
-- a fill read that a read of another partition waits on, with its PRE and ACT, so that no partition's read waits on
-  another partition's cap or ACT limit. The fill is charged to the writing partition as usual.
+- a fill read that a read of another partition waits on, with its PRE and ACT, so that a read forwarded from another
+  partition's partial write never waits on that partition's cap or ACT limit. The fill is charged to the writing
+  partition as usual.
 
 Every accepted request of a capped or activation-limited partition therefore completes, either under one of these
 exceptions or after the window ends. The usage at a window's end is at most the ceiling plus these charges:
