@@ -168,11 +168,10 @@ class DeviceModel:
         self.ref_same_bank = None
         self.rfm_all_bank = None
 
-        # The controller counts tREFI from its own start, a few cycles after the first PREab, may run each rank or
-        # set up to a quarter of tREFI behind that, and its block takes a few cycles to reach tc_issue. A column
-        # command or ACT to a set whose refresh has been due at its budget for longer than this many clocks plus
-        # a quarter of tREFI breaks the refresh block rule.
-        self.block_margin = 128
+        # ACTs and column commands picked before a refresh block still issue. The block reaches the scheduler's
+        # candidates a cycle or two after the tREFI boundary, and a pick takes four more cycles to the ports, so
+        # the last of them shows up to about 70 clocks past the boundary. Ten cycles cover that.
+        self.block_margin = 80
         self.check_rfm_pending = True
         self.observers = []  # objects with read_issued(command, key, burst, due) and write_issued(command, key)
         self.reset()
@@ -208,7 +207,7 @@ class DeviceModel:
         self.max_row_acts = 0
         self.mitigations = []  # (clock, code, rank, ba)
         self.refresh_log = []  # (clock, code, rank, ba, lead after it)
-        self.lead_low = {}  # (rank, ba) -> smallest lead seen at a cycle end
+        self.lead_low = {}  # (rank, ba) -> smallest lead at a cycle end or just before a refresh
         self.lead_high = {}  # (rank, ba) -> largest lead right after a refresh
 
     def set_modes(self, same_bank, rfm_all_bank):
@@ -519,6 +518,7 @@ class DeviceModel:
             self._need(self.ref_same_bank is not False, "refresh_mode", command, "REFsb in all-bank mode")
             rank.refreshes += 1 / NUM_BA
             sets = [command.ba]
+        self._check_deadline_at(command.clock - 1, command.rank, sets)
         limit = self._elapsed_refi(command.clock) + 1 + t.pullin_max
         for ba in sets:
             rank.set_refreshes[ba] += 1
@@ -588,13 +588,14 @@ class DeviceModel:
         if self.first_clock is None or self.block_margin is None:
             return
         t = self.timing
-        due = (command.clock - self.first_clock - self.block_margin - t.t_refi // 4) // t.t_refi
+        due = (command.clock - self.first_clock - self.block_margin) // t.t_refi
         count = self.ranks[command.rank].set_refreshes[command.ba]
         self._need(
             due - count < t.postpone_max,
             "refresh_block",
             command,
-            f"bank set {command.ba} at {count} refreshes has been due at its budget for over a quarter tREFI",
+            f"bank set {command.ba} at {count} refreshes has been due at its budget since clock "
+            f"{self.first_clock + (count + t.postpone_max) * t.t_refi} (t0 clock {self.first_clock})",
         )
 
     def _command(self, command):
@@ -647,21 +648,29 @@ class DeviceModel:
         """A fatal PHY error stops every command, so the lower refresh bound no longer applies."""
         self.refresh_stopped = True
 
-    def _check_refresh_deadline(self, cycle):
-        if self.first_clock is None or self.refresh_stopped:
+    def _check_deadline_at(self, clock, rank_index, sets):
+        if self.refresh_stopped:
             return
-        clock = SLOTS * cycle + SLOTS - 1
         elapsed = self._elapsed_refi(clock)
         owed = elapsed - self.timing.postpone_max
+        for ba in sets:
+            count = self.ranks[rank_index].set_refreshes[ba]
+            key = (rank_index, ba)
+            self.lead_low[key] = min(self.lead_low.get(key, count - elapsed), count - elapsed)
+            if count < owed:
+                raise DeviceViolation(
+                    "refresh_deadline",
+                    f"rank {rank_index} bank set {ba} has {count} refreshes at clock {clock}, needs {owed} "
+                    f"(t0 clock {self.first_clock})",
+                )
+
+    # The count rises only at a refresh and the bound only at a boundary, so checking the clock before each
+    # refresh and the last clock of each cycle covers every clock.
+    def _check_refresh_deadline(self, cycle):
+        if self.first_clock is None:
+            return
         for index in range(self.num_ranks()):
-            for ba, count in enumerate(self.ranks[index].set_refreshes):
-                key = (index, ba)
-                self.lead_low[key] = min(self.lead_low.get(key, count - elapsed), count - elapsed)
-                if count < owed:
-                    raise DeviceViolation(
-                        "refresh_deadline",
-                        f"rank {index} bank set {ba} has {count} refreshes at clock {clock}, needs {owed}",
-                    )
+            self._check_deadline_at(SLOTS * cycle + SLOTS - 1, index, range(NUM_BA))
 
     # CYCLE INTERFACE
 

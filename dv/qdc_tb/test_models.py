@@ -231,6 +231,26 @@ def test_refresh_deadline_violation():
     assert caught.value.rule == "refresh_deadline"
 
 
+def test_refresh_deadline_within_cycle():
+    boundary = (FAST.postpone_max + 1) * FAST.t_refi // 8
+
+    # The refresh at the deadline's own clock is in time, and one clock later it is late
+    model = started_model()
+    idle(model, 1, boundary - 10)
+    refresh_at(model, boundary - 10, CMD_REFAB, ranks=(1,))
+    idle(model, boundary - 9, boundary)
+    refresh_at(model, boundary, CMD_REFAB, ranks=(0,))
+
+    model = started_model()
+    idle(model, 1, boundary - 10)
+    refresh_at(model, boundary - 10, CMD_REFAB, ranks=(1,))
+    idle(model, boundary - 9, boundary)
+    with pytest.raises(DeviceViolation) as caught:
+        model.step(boundary, [command(boundary, 1, CMD_REFAB, rank=0)])
+    assert caught.value.rule == "refresh_deadline"
+    assert "rank 0 bank set 0" in str(caught.value)
+
+
 def test_refresh_keeps_deadline():
     model = started_model()
     cycle = 1
@@ -506,14 +526,18 @@ def test_rfm_mode(all_bank, code):
 
 
 def test_refresh_block_at_budget():
-    model = started_model()
     period = FAST.t_refi // 8
 
-    # With four refreshes postponed, the fifth is due at its budget from about four tREFI on
-    late = 4 * period + (model.block_margin + FAST.t_refi // 4) // 8 + 4
-    idle(model, 1, late)
+    # With four refreshes postponed, the fifth is due at its budget from the fourth boundary on
+    model = started_model()
+    last_free = 4 * period + model.block_margin // 8 - 1
+    idle(model, 1, last_free)
+    model.step(last_free, [command(last_free, 7, CMD_ACT, rank=1, bg=2, ba=3)])
+
+    model = started_model()
+    idle(model, 1, last_free + 1)
     with pytest.raises(DeviceViolation) as caught:
-        model.step(late, [command(late, 0, CMD_ACT, rank=1, bg=2, ba=3)])
+        model.step(last_free + 1, [command(last_free + 1, 0, CMD_ACT, rank=1, bg=2, ba=3)])
     assert caught.value.rule == "refresh_block"
 
 
@@ -521,7 +545,7 @@ def test_refresh_block_other_set_free():
     model = started_model()
     model.set_modes(True, False)
     period = FAST.t_refi // 8
-    late = 4 * period + (model.block_margin + FAST.t_refi // 4) // 8 + 4
+    late = 4 * period + model.block_margin // 8
     idle(model, 1, 20)
     refresh_at(model, 20, CMD_REFSB, ranks=(1,), sets=(0, 1, 2))
     idle(model, 21, late)
@@ -529,6 +553,17 @@ def test_refresh_block_other_set_free():
     with pytest.raises(DeviceViolation) as caught:
         model.step(late + 1, [command(late + 1, 0, CMD_ACT, rank=1, bg=3, ba=3)])
     assert caught.value.rule == "refresh_block"
+
+
+def test_refresh_block_lifts_after_refresh():
+    model = started_model()
+    period = FAST.t_refi // 8
+    late = 4 * period + model.block_margin // 8
+    idle(model, 1, late)
+    refresh_at(model, late, CMD_REFAB)
+    idle(model, late + 1, late + FAST.t_rfc // 8 + 1)
+    cycle = late + FAST.t_rfc // 8 + 1
+    model.step(cycle, [command(cycle, 0, CMD_ACT, rank=1, bg=2, ba=3)])
 
 
 # ROW HAMMER
