@@ -12,8 +12,10 @@ Models
   specification, the refresh deadline and the command-bus occupancy, and it raises on the first violation with the
   rule's name. It stores bursts per device, returns read bursts at the exact due cycle, and can corrupt a chosen
   device or delay and drop a burst. It keeps its own copy of every bank's row-hammer table and checks the refresh
-  bounds per rank or bank set and the row-hammer rule between mitigations. Other checkers follow its RDs and WRs
-  as observers.
+  bounds per rank or bank set and the row-hammer rule between mitigations. An ACT or column command to a rank or
+  bank set fails once ten cycles (80 DRAM clocks) have passed since the tREFI boundary at which the set owed
+  POSTPONE_MAX + 1 refreshes, unless that refresh has issued. The margin covers the picks made before the block.
+  Other checkers follow its RDs and WRs as observers.
 - ``dv/qdc_tb/part_model.py`` turns the command trace into DRAM time per partition (a column command to the
   owner of its line, an ACT to the first column command on its row, a PRE to the next ACT of its bank), and holds
   the window, floor, ceiling, ACT-limit and weighted-share rules.
@@ -130,6 +132,10 @@ test_phy_ready: ``test_phy_ready_single_low_*``                         one low 
 test_phy_ready: ``test_phy_ready_scrub_write_back_dropped``             the scrub write-back's WR dropped by phy_ready as a host write to its line arrives, host bytes land last, latency logged
 test_init_state: ``test_init_state_mix``                                six partitions' mixed traffic with partial writes, same-bank refresh, RFM, a floor, a ceiling, an ACT limit and scrub from three random initial states, the same commands in every cycle and the same B and R responses and data
 test_init_state: ``test_init_state_events``                             the mix with all-bank refresh and RFMab, phy_ready low in bursts, CTRL.ENABLE cleared and set under traffic, an APB reset in a register read, a core reset under traffic and a fatal PHY error at the end with SLVERR for every later request, from three random initial states, the same commands in every cycle and the same B and R responses and data
+test_faults: ``test_pool_bits_on_reserve_take``                         reads taken within their partitions' reserves while the pool holds one entry, every bit of ``rd_part_ready`` stays set
+test_faults: ``test_apb_after_short_core_reset``                        120 first APB accesses, a VERSION read or a register write, started 0 to 2 ``pclk`` cycles after a core reset of 2 to 7 cycles, ``pclk`` 2 to 14 ns
+test_faults: ``test_error_write_beats_behind_full_b``                   the remaining W beats of error writes with AxLEN 1 to 4 are taken back to back while 16 B responses are owed
+test_faults: ``test_rh_cfg_reserved_bits``                              RH_CFG writes with reserved bits set, the range checked on RH_THRESHOLD alone
 ======================================================================= ===================================================================================================================================
 
 Unit testbenches

@@ -174,6 +174,12 @@ TESTS = {
         "test_init_state_mix",
         "test_init_state_events",
     ],
+    "test_faults": [
+        "test_pool_bits_on_reserve_take",
+        "test_apb_after_short_core_reset",
+        "test_error_write_beats_behind_full_b",
+        "test_rh_cfg_reserved_bits",
+    ],
 }
 
 # Tests run from several random initial states with the same stimulus, whose command and response logs must match.
