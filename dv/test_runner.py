@@ -174,6 +174,25 @@ TESTS = {
         "test_init_state_mix",
         "test_init_state_events",
     ],
+    "test_liveness": [
+        "test_liveness_hit_cap_one",
+        "test_liveness_hit_cap_three",
+        "test_liveness_writes_beside_urgent_reader",
+        "test_liveness_forced_batch_urgent_read",
+        "test_liveness_auto_precharge_last_read",
+    ],
+    "test_limits": [
+        "test_limits_zero_ceiling_refused",
+        "test_limits_zero_act_limit_refused",
+        "test_limits_capped_partial_write_forwarded",
+        "test_limits_capped_row_miss_completes",
+    ],
+    "test_faults": [
+        "test_pool_bits_on_reserve_take",
+        "test_apb_after_short_core_reset",
+        "test_error_write_beats_behind_full_b",
+        "test_rh_cfg_reserved_bits",
+    ],
 }
 
 # Tests run from several random initial states with the same stimulus, whose command and response logs must match.
