@@ -94,8 +94,8 @@ module qdc_regs_cfg
     end else if (apb_regs_addr_i == REG_ADDR_MAP) begin
       value_error = (wdata_map.row_bits < 5'(ROW_BITS_MIN)) || (wdata_map.row_bits > 5'(ROW_W));
     end else if (apb_regs_addr_i == REG_RH_CFG) begin
-      value_error = (wdata_threshold < RH_THRESHOLD_W'(RH_THRESHOLD_MIN)) ||
-                    (wdata_threshold > RH_THRESHOLD_W'(RH_THRESHOLD_MAX));
+      // The 14-bit field caps the threshold at 16,383, so only the lower bound is checked.
+      value_error = wdata_threshold < RH_THRESHOLD_W'(RH_THRESHOLD_MIN);
     end else if (apb_regs_addr_i == REG_SCHED_WM) begin
       value_error = (wdata_wm.wm_high == '0) || (wdata_wm.wm_high > QCOUNT_W'(WQ_HOST)) ||
                     (wdata_wm.wm_low >= wdata_wm.wm_high) ||
@@ -151,7 +151,6 @@ module qdc_regs_cfg
   hash_reg_t wdata_hash;
   sched_page_reg_t wdata_page;
   ref_cfg_reg_t wdata_ref;
-  rh_cfg_reg_t wdata_rh;
   window_reg_t wdata_window;
   acct_cost_reg_t wdata_cost;
   acct_lag_reg_t wdata_lag;
@@ -167,7 +166,6 @@ module qdc_regs_cfg
   assign wdata_hash = hash_reg_t'(apb_regs_wdata_i);
   assign wdata_page = sched_page_reg_t'(apb_regs_wdata_i);
   assign wdata_ref = ref_cfg_reg_t'(apb_regs_wdata_i);
-  assign wdata_rh = rh_cfg_reg_t'(apb_regs_wdata_i);
   assign wdata_window = window_reg_t'(apb_regs_wdata_i);
   assign wdata_cost = acct_cost_reg_t'(apb_regs_wdata_i);
   assign wdata_lag = acct_lag_reg_t'(apb_regs_wdata_i);
@@ -248,7 +246,7 @@ module qdc_regs_cfg
         cfg_q.refresh.postpone_max <= wdata_ref.postpone_max;
       end
       if (wr_rh_cfg) begin
-        cfg_q.refresh.rh_threshold <= wdata_rh.rh_threshold;
+        cfg_q.refresh.rh_threshold <= $bits(cfg_q.refresh.rh_threshold)'(wdata_threshold);
       end
       if (wr_acct_window) begin
         cfg_q.acct.window_len <= wdata_window.length;
@@ -447,7 +445,10 @@ module qdc_regs_cfg
           reserved_low: '0,
           postpone_max: cfg_q.refresh.postpone_max
       };
-      REG_RH_CFG: rdata = rh_cfg_reg_t'{reserved: '0, rh_threshold: cfg_q.refresh.rh_threshold};
+      REG_RH_CFG: rdata = rh_cfg_reg_t'{
+          reserved: '0,
+          rh_threshold: cfg_q.refresh.rh_threshold[RH_THRESHOLD_W-1:0]
+      };
       REG_ACCT_WINDOW: rdata = window_reg_t'{reserved: '0, length: cfg_q.acct.window_len};
       REG_ACCT_ACT_WINDOW: rdata = window_reg_t'{reserved: '0, length: cfg_q.acct.act_window};
       REG_ACCT_COST:

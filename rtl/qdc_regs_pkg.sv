@@ -96,8 +96,8 @@ package qdc_regs_pkg;
   } ref_cfg_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved;
-    logic [15:0] rh_threshold;
+    logic [17:0] reserved;
+    logic [13:0] rh_threshold;
   } rh_cfg_reg_t;
 
   typedef struct packed {
@@ -186,9 +186,8 @@ package qdc_regs_pkg;
   localparam int unsigned CL_MAX = 80;
   localparam int unsigned CWL_MIN = 32;
   localparam int unsigned CWL_MAX = 72;
-  localparam int unsigned RH_THRESHOLD_W = 16;
+  localparam int unsigned RH_THRESHOLD_W = 14;
   localparam int unsigned RH_THRESHOLD_MIN = 2;
-  localparam int unsigned RH_THRESHOLD_MAX = 16383;
   localparam int unsigned RESERVE_SUM_MAX = RQ_HOST;
   localparam int unsigned RESERVE_SUM_W = $clog2(NUM_PART * 64);
   localparam int unsigned PART_IDX_LSB = 2;

@@ -107,7 +107,7 @@ REGISTERS = [
         Field("postpone_max", 0, 3, 4, "refresh.postpone_max"),
         Field("pullin_max", 4, 3, 0, "refresh.pullin_max"),
     ]),
-    Register("RH_CFG", 0x064, "RWL", [Field("rh_threshold", 0, 16, 4096, "refresh.rh_threshold")]),
+    Register("RH_CFG", 0x064, "RWL", [Field("rh_threshold", 0, 14, 4096, "refresh.rh_threshold")]),
     Register("ACCT_LAG", 0x06C, "RW", [Field("lag", 0, 16, 512, "acct.lag")]),
     Register("ACCT_WINDOW", 0x070, "RW", [Field("length", 0, 20, 20000, "acct.window_len")]),
     Register("ACCT_ACT_WINDOW", 0x074, "RW", [Field("length", 0, 20, 128, "acct.act_window")]),
@@ -463,7 +463,7 @@ class RegModel:
             return True
         if reg.name == "ACCT_ACT_WINDOW" and not ACT_WINDOW_RANGE[0] <= data & 0xFFFFF <= ACT_WINDOW_RANGE[1]:
             return True
-        if reg.name == "RH_CFG" and not RH_THRESHOLD_RANGE[0] <= data & 0xFFFF <= RH_THRESHOLD_RANGE[1]:
+        if reg.name == "RH_CFG" and not RH_THRESHOLD_RANGE[0] <= data & 0x3FFF <= RH_THRESHOLD_RANGE[1]:
             return True
         if reg.access == "W1C":
             self.int_status &= ~data & reg.mask

@@ -118,7 +118,7 @@ def legal_value(reg, rng):
     if reg.name == "ADDR_MAP":
         value = (value & ~0x1F) | rng.randint(*rm.ROW_BITS_RANGE)
     if reg.name == "RH_CFG":
-        value = (value & ~0xFFFF) | rng.randint(*rm.RH_THRESHOLD_RANGE)
+        value = (value & ~0x3FFF) | rng.randint(*rm.RH_THRESHOLD_RANGE)
     if reg.name == "SCHED_WM":
         high = rng.randint(*rm.WM_HIGH_RANGE)
         low = rng.randint(0, high - 1)
@@ -190,9 +190,9 @@ async def slave_errors(dut):
 
     # RH_THRESHOLD limits
     rh_cfg = rm.BY_NAME["RH_CFG"].offset
-    for threshold in (0, 16384, 0xFFFF, 1, 2, 16383, 4096):
-        error = await env.write(rh_cfg, threshold)
-        assert error == (not 2 <= threshold <= 16383)
+    for value in (0, 16384, 0xFFFF, 1, 2, 16383, 0xFFFF_C001, 0x4002, 4096):
+        error = await env.write(rh_cfg, value)
+        assert error == (not 2 <= value & 0x3FFF <= 16383)
         await env.read(rh_cfg)
     # Watermark ranges: WM_HIGH 1 to 63, WM_LOW below it, MIN_WR_BATCH up to WM_HIGH - WM_LOW
     wm = rm.BY_NAME["SCHED_WM"].offset
