@@ -119,6 +119,14 @@ module qdc_apb_slave
   assign abort = req_q && !ack_sync && core_lost;
   assign finish = req_q && ack_sync;
 
+  // A core loss seen in the first two cycles of a request was sampled before the
+  // request rose, so the core was already in reset and cannot have taken it. The
+  // transfer then waits for the new link and starts again instead of failing.
+  logic [1:0] req_new_q;  // request rose one or two cycles ago
+  logic       retry;
+
+  assign retry = abort && req_new_q != '0;
+
   // An access that finds the core in reset waits a few cycles before it
   // fails, so an access just after the core reset ends is not refused.
   always_ff @(posedge pclk_i or negedge prst_ni) begin
@@ -143,6 +151,14 @@ module qdc_apb_slave
 
   always_ff @(posedge pclk_i or negedge prst_ni) begin
     if (!prst_ni) begin
+      req_new_q <= '0;
+    end else begin
+      req_new_q <= {req_new_q[0], start};
+    end
+  end
+
+  always_ff @(posedge pclk_i or negedge prst_ni) begin
+    if (!prst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
@@ -154,7 +170,7 @@ module qdc_apb_slave
       pready_q  <= 1'b1;
       pslverr_q <= regs_apb_err_i;
       prdata_q  <= regs_apb_rdata_i;
-    end else if (abort || (pending && (strobe_error || reset_error))) begin
+    end else if ((abort && !retry) || (pending && (strobe_error || reset_error))) begin
       pready_q  <= 1'b1;
       pslverr_q <= 1'b1;
     end

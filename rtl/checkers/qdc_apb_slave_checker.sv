@@ -8,6 +8,7 @@ module qdc_apb_slave_checker
     input logic                  pready_o,
     input logic                  pslverr_o,
     input logic                  start,
+    input logic                  retry,
     input logic                  req_q,
     input logic                  alive_q,
     input logic                  phase_q,
@@ -48,7 +49,14 @@ module qdc_apb_slave_checker
   a_req_ends_with_response :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) $fell(
       req_q
-  ) |-> pready_o);
+  ) |-> pready_o || $past(
+      retry
+  ));
+
+  // A request given again was lost before the core could have seen it.
+  a_retry_only_when_new :
+  assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on)
+    retry |-> $past(start) || $past(start, 2));
 
   a_fields_stable_outside_start :
   assert property (@(posedge pclk_i) disable iff (!prst_ni || !checks_on) !start |=> $stable(

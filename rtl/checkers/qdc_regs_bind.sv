@@ -6,6 +6,7 @@ bind qdc_apb_slave qdc_apb_slave_checker u_qdc_apb_slave_checker (
     .pready_o        (pready_o),
     .pslverr_o       (pslverr_o),
     .start           (start),
+    .retry           (retry),
     .req_q           (req_q),
     .alive_q         (alive_q),
     .phase_q         (phase_q),

@@ -1035,6 +1035,32 @@ async def core_reset_mid_transfer(dut):
 
 
 @cocotb.test()
+async def short_core_reset_first_access(dut):
+    env = Env(dut)
+    await env.reset_both()
+    rng = random.Random(SEED + 19)
+    wm = rm.BY_NAME["SCHED_WM"].offset
+
+    # A core reset of 2 to 7 cycles at a random phase, then an access 0 to 2 pclk
+    # cycles after the release. It must complete normally, and a write must land.
+    for trial in range(40):
+        await Timer(rng.randint(1, PCLK_PS), unit="ps")
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk, rng.randint(2, 7))
+        dut.rst_ni.value = 1
+        env.model.reset_core()
+        for _ in range(rng.randint(0, 2)):
+            await RisingEdge(dut.pclk)
+        if trial % 2:
+            await env.read(rm.BY_NAME["VERSION"].offset)
+        else:
+            await env.write(wm, (4 << 16) | (16 << 8) | (30 + trial))
+            await env.read(wm)
+        env.check_outputs()
+    await first_cycle_access(env, dut.pclk)
+
+
+@cocotb.test()
 async def apb_reset_alone(dut):
     env = Env(dut)
     await env.reset_both()
