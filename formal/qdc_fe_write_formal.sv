@@ -246,22 +246,19 @@ module qdc_fe_write_formal
 
   // FAIR ENVIRONMENT
   // The bounded B holds for a host that always takes B and a write queue that always takes
-  // installs. A write is timed from its take, and an error burst from its last W beat, which
-  // the host may send at any pace.
+  // installs. A write is timed from its take, which for an error burst follows its last W
+  // beat, because the host may send those beats at any pace.
   localparam int unsigned B_WAIT = BFIFO_DEPTH + 4;
   localparam int unsigned AGE_W = $clog2(B_WAIT + 2);
 
   logic [AGE_W-1:0] taken_age_q;
-  logic             tracked_draining;
-
-  assign tracked_draining = u_dut.drain_q && u_dut.drain_slot_q == tracked_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_age_q <= '0;
     end else if (!tracking_q || !tracked_taken_q) begin
       taken_age_q <= '0;
-    end else if (!tracked_draining && taken_age_q != '1) begin
+    end else if (taken_age_q != '1) begin
       taken_age_q <= taken_age_q + AGE_W'(1);
     end
   end

@@ -85,7 +85,8 @@ module qdc_fe_write
   // that arrives without its partner, or a pair that cannot be taken yet, waits in
   // the hold registers, and the ready of a channel stays low while its hold register
   // is full. Writes that bypass the queue (error, all-zero strobe, or after a fatal
-  // PHY error) need a B slot but no partition credit.
+  // PHY error) need a B slot but no partition credit. An error burst is taken only
+  // after its remaining beats are drained, so those beats never wait for a B slot.
   logic                         awready_q;
   logic                         awready_d;
   logic                         wready_q;
@@ -108,7 +109,7 @@ module qdc_fe_write
   logic        [AXI_STRB_W-1:0] pair_strb;
   logic                         pair_no_op;
   logic                         pair_bypass;
-  logic                         pair_done;  // B slot complete when the write is taken
+  logic                         pair_burst;  // error write with beats after the first
   logic        [           1:0] pair_resp;
   logic                         write_take;
   logic                         aw_install;
@@ -121,6 +122,7 @@ module qdc_fe_write
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         drain_q;
   logic                         drain_d;
+  logic                         drained_q;  // the held error burst has no beats left
 
   // With CTRL.ENABLE low a channel stays ready only for the partner of a write that
   // is already half accepted, or for the rest of an error burst.
@@ -138,10 +140,11 @@ module qdc_fe_write
   assign pair_strb = w_hold_valid_q ? w_hold_strb_q : s_axi_wstrb;
   assign pair_no_op = pair_strb == '0;
   assign pair_bypass = pair.error || pair_no_op || phy_fatal_i;
-  assign pair_done = pair.error ? pair.len == '0 : pair_bypass;
+  assign pair_burst = pair.error && pair.len != '0;
   assign pair_resp = phy_fatal_i ? AXI_RESP_SLVERR : pair.resp;
 
-  assign write_take = pair_valid && (pair_bypass ? aux_ready_q : part_ready[pair.part]);
+  assign write_take = pair_valid && (pair_bypass
+      ? aux_ready_q && (!pair_burst || drained_q) : part_ready[pair.part]);
   assign aw_install = write_take && !pair_bypass;
 
   assign aw_hold_valid_d = aw_present && !write_take;
@@ -174,9 +177,9 @@ module qdc_fe_write
   end
 
   // ERROR BEAT DRAIN
-  // The beats after the first of an error write are taken and dropped.
+  // The beats after the first of an error write are taken and dropped while the
+  // pair waits in the hold registers.
   logic [         7:0] drain_left_q;
-  logic [B_SLOT_W-1:0] drain_slot_q;
   logic                drain_beat;
   logic                drain_last;
   logic                drain_start;
@@ -184,19 +187,23 @@ module qdc_fe_write
 
   assign drain_beat = drain_q && w_handshake;
   assign drain_last = drain_beat && drain_left_q == 8'd1;
-  assign drain_start = write_take && pair.error && pair.len != '0;
+  assign drain_start = pair_valid && pair_burst && !drain_q && !drained_q;
   assign drain_d = drain_start || (drain_q && !drain_last);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drain_q <= 1'b0;
+      drained_q <= 1'b0;
       drain_left_q <= '0;
-      drain_slot_q <= '0;
     end else begin
       drain_q <= drain_d;
+      if (drain_last) begin
+        drained_q <= 1'b1;
+      end else if (write_take) begin
+        drained_q <= 1'b0;
+      end
       if (drain_start) begin
         drain_left_q <= pair.len;
-        drain_slot_q <= b_wr_ptr_q;
       end else if (drain_beat) begin
         drain_left_q <= drain_left_q - 8'd1;
       end
@@ -266,7 +273,7 @@ module qdc_fe_write
 
   // B FIFO
   // Slots are taken in acceptance order. A good write's slot completes at its install
-  // handshake, an error write's after its last W beat, a no-op at once.
+  // handshake, and a write that bypasses the queue at once.
   logic [BFIFO_DEPTH-1:0][AXI_ID_W-1:0] b_id_q;
   logic [BFIFO_DEPTH-1:0][         1:0] b_resp_q;
   logic [BFIFO_DEPTH-1:0]               b_done_q;
@@ -296,14 +303,11 @@ module qdc_fe_write
       b_valid_q <= 1'b0;
     end else begin
       if (write_take) begin
-        b_done_q[b_wr_ptr_q] <= pair_done;
+        b_done_q[b_wr_ptr_q] <= pair_bypass;
         b_wr_ptr_q <= b_wr_ptr_q + B_SLOT_W'(1);
       end
       if (inst_pop) begin
         b_done_q[inst_slot_q[0]] <= 1'b1;
-      end
-      if (drain_last) begin
-        b_done_q[drain_slot_q] <= 1'b1;
       end
       if (b_move) begin
         b_rd_ptr_q <= b_rd_ptr_q + B_SLOT_W'(1);

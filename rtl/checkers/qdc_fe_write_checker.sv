@@ -20,6 +20,7 @@ module qdc_fe_write_checker
     input logic                             aw_handshake,
     input logic                             w_first,
     input logic                             write_take,
+    input logic                             pair_burst,
     input logic                             aw_install,
     input logic                             aw_hold_valid_q,
     input logic                             w_hold_valid_q,
@@ -59,10 +60,11 @@ module qdc_fe_write_checker
   /* verilator lint_off SYNCASYNCNET */
 
   // READY OUTPUTS AND PROMISE
+  // An error burst is taken after its remaining beats, so the promise covers only its handshake.
   a_promise_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
     (s_axi_awvalid && s_axi_wvalid && wr_part_ready_o[s_axi_awuser])
-        |-> aw_handshake && w_first && write_take);
+        |-> aw_handshake && w_first && (write_take || pair_burst));
 
   a_port_bits_need_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
@@ -168,6 +170,11 @@ module qdc_fe_write_checker
   a_no_aw_in_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) drain_q |-> !s_axi_awready && !write_take);
 
+  // The drained beats need no B slot, so WREADY stays high through them.
+  a_drain_wready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+    enable_i |=> !drain_q || s_axi_wready);
+
   a_b_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) write_take |-> b_pending_q < ($clog2(
       BFIFO_DEPTH + 1
@@ -219,8 +226,8 @@ module qdc_fe_write_checker
 
   // B WITHIN A BOUND
   // A taken write gets its B within B_WAIT cycles in which BREADY and the write queue's ready
-  // are both high. An error burst is timed from its last W beat, because W beats come at the
-  // host's pace. No AW is taken while a burst drains, so the draining write is the last taken.
+  // are both high. An error burst is taken after its last W beat, because W beats come at the
+  // host's pace.
   localparam int unsigned B_WAIT = BFIFO_DEPTH + 4;
   localparam int unsigned B_SLOT_W = $clog2(BFIFO_DEPTH);
   localparam int unsigned B_AGE_W = $clog2(B_WAIT + 2);
@@ -241,8 +248,7 @@ module qdc_fe_write_checker
       b_out_slot_q  <= '0;
     end else begin
       for (int slot = 0; slot < BFIFO_DEPTH; slot++) begin
-        if (b_owed_q[slot] && b_fair && b_age_q[slot] != '1
-            && !(drain_q && B_SLOT_W'(slot) == b_take_slot_q - B_SLOT_W'(1))) begin
+        if (b_owed_q[slot] && b_fair && b_age_q[slot] != '1) begin
           b_age_q[slot] <= b_age_q[slot] + B_AGE_W'(1);
         end
       end

@@ -87,6 +87,7 @@ bind qdc_fe_write qdc_fe_write_checker u_qdc_fe_write_checker (
     .aw_handshake         (aw_handshake),
     .w_first              (w_first),
     .write_take           (write_take),
+    .pair_burst           (pair_burst),
     .aw_install           (aw_install),
     .aw_hold_valid_q      (aw_hold_valid_q),
     .w_hold_valid_q       (w_hold_valid_q),
