@@ -347,10 +347,59 @@ module qdc_refresh
     );
   end
 
+  // RFM AHEAD OF A DUE REFRESH
+  // An urgent refresh must issue before the next boundary. An RFM may go ahead of it only while
+  // the refresh still fits after the RFM's tRFC or tRFCsb, checked for every unit whose banks
+  // the RFM covers. The margin leaves room for the refreshes of a rank queued behind one RFMab.
+  localparam int unsigned RFM_MARGIN = 24 * SLOTS;  // DRAM clocks
+
+  logic                fits_after_all_bank_q;
+  logic                fits_after_same_bank_q;
+  logic [NUM_UNIT-1:0] late_after_all_bank;
+  logic [NUM_UNIT-1:0] late_after_same_bank;
+  logic [NUM_UNIT-1:0] rfm_late;  // the RFM would make a covered refresh late
+  logic [NUM_UNIT-1:0] rfm_late_own;  // the unit's own refresh would be late
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fits_after_all_bank_q  <= 1'b0;
+      fits_after_same_bank_q <= 1'b0;
+    end else begin
+      fits_after_all_bank_q <= {1'b0, refi_left_d} >
+          (TREFI_W + 1)'(cfg_i.tim.t_rfc) + (TREFI_W + 1)'(RFM_MARGIN);
+      fits_after_same_bank_q <= {1'b0, refi_left_d} >
+          (TREFI_W + 1)'(cfg_i.tim.t_rfcsb) + (TREFI_W + 1)'(RFM_MARGIN);
+    end
+  end
+
+  assign late_after_all_bank = unit_urgent & {NUM_UNIT{!fits_after_all_bank_q}};
+  assign late_after_same_bank = unit_urgent & {NUM_UNIT{!fits_after_same_bank_q}};
+
+  always_comb begin
+    for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
+      logic [RANK_W-1:0] rank;
+      logic [  BA_W-1:0] ba;
+      logic [NUM_UNIT-1:0] late;
+      {rank, ba} = UNIT_W'(unit);
+      late = rfm_all_bank_q ? late_after_all_bank : late_after_same_bank;
+      rfm_late[unit] = 1'b0;
+      for (int unsigned other = 0; other < NUM_UNIT; other++) begin
+        logic [RANK_W-1:0] other_rank;
+        logic [  BA_W-1:0] other_ba;
+        {other_rank, other_ba} = UNIT_W'(other);
+        if (other_rank == rank && (rfm_all_bank_q || !same_bank_q || other_ba == ba)) begin
+          rfm_late[unit] |= late[other];
+        end
+      end
+      rfm_late_own[unit] = late[unit];
+    end
+  end
+
   // SEQUENCE START
   // Each unit runs its own sequence, so sequences of different ranks and bank sets overlap. An
   // urgent refresh goes ahead of an RFM of the same unit, and an RFM ahead of a refresh that is
-  // only at its budget or idle.
+  // only at its budget or idle. An RFM sequence whose own refresh turns late becomes a refresh
+  // sequence, and one that would delay another unit's late refresh waits off the lane.
   typedef enum logic [1:0] {
     SEQ_IDLE,
     SEQ_DRAIN,
@@ -364,6 +413,7 @@ module qdc_refresh
   logic       [ NUM_UNIT-1:0] seq_start_rfm;
   logic       [ NUM_UNIT-1:0] seq_done;
   logic       [ NUM_UNIT-1:0] want_rfm;
+  logic       [ NUM_UNIT-1:0] rfm_ok;
   logic       [ NUM_UNIT-1:0] want_refresh;
   logic       [HOLDOFF_W-1:0] holdoff_q;
 
@@ -386,14 +436,15 @@ module qdc_refresh
   end
 
   assign want_rfm = (holdoff_q == '0) ? unit_rfm_q : '0;
+  assign rfm_ok = want_rfm & ~rfm_late;
   assign want_refresh = unit_urgent | unit_at_budget |
       (unit_pull_ok & ~unit_queued_q & ~unit_cooling & ~other_rank_busy);
 
   always_comb begin
     for (int unsigned unit = 0; unit < NUM_UNIT; unit++) begin
       seq_start[unit] = counting && (seq_state_q[unit] == SEQ_IDLE) &&
-          (want_refresh[unit] || want_rfm[unit]);
-      seq_start_rfm[unit] = want_rfm[unit] && !unit_urgent[unit];
+          (want_refresh[unit] || rfm_ok[unit]);
+      seq_start_rfm[unit] = rfm_ok[unit] && !unit_urgent[unit];
     end
   end
 
@@ -499,8 +550,13 @@ module qdc_refresh
         if (seq_start[unit]) begin
           seq_rfm_q[unit]    <= seq_start_rfm[unit];
           drain_left_q[unit] <= DRAIN_W'(DRAIN_MAX);
-        end else if (drain_left_q[unit] != '0) begin
-          drain_left_q[unit] <= drain_left_q[unit] - 1'b1;
+        end else begin
+          if (rfm_late_own[unit]) begin
+            seq_rfm_q[unit] <= 1'b0;
+          end
+          if (drain_left_q[unit] != '0) begin
+            drain_left_q[unit] <= drain_left_q[unit] - 1'b1;
+          end
         end
       end
       if (maint_issued_ref && (sent_q.cmd inside {CMD_RFMAB, CMD_RFMSB})) begin
@@ -563,7 +619,7 @@ module qdc_refresh
     end
   end
 
-  assign lane_wanted = seq_hold & ~seq_done;
+  assign lane_wanted = seq_hold & ~seq_done & ~(seq_rfm_q & rfm_late);
 
   assign lane_quiet = lane_wanted & ~unit_urgent_read_q;
   assign lane_pool = (lane_quiet != '0) ? lane_quiet : lane_wanted;
