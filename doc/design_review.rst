@@ -150,6 +150,26 @@ RV-9   After a reset of either side, the APB side links up on  high     The APB 
        access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
        write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
                                                                         after its own reset.
+RV-13  A core reset of 2 to 7 cycles that the APB side has not medium   A core loss seen in the first two cycles of a        unit: ``short_core_reset_first_access``
+       yet seen. An access started just after it begins on the          request was sampled before the request rose, so the  (regs) at each pclk period;
+       stale link, is aborted when the core loss arrives and            request is handed again on the rebuilt link instead  ``make formal``:
+       answers PSLVERR, although the core never performed it,           of failing.                                          ``apb_access_not_replayed``,
+       and a write is lost.                                                                                                  ``apb_okay_after_access``; top:
+                                                                                                                             ``test_apb_after_short_core_reset``
+RV-14  An error write with AxLEN above 0 while all 16 B slots  high     The remaining beats of an error burst are drained    top:
+       are owed. The pair waits for a B slot, and WREADY stays          while the pair waits in the hold registers, and the  ``test_error_write_beats_behind_full_b``;
+       low for its remaining beats until BREADY rises, so a             write takes its B slot after its last beat.          fe_write checker ``a_drain_wready``;
+       master that finishes its burst before taking B hangs.                                                                 ``make formal``: ``fe_write_b_in_order``,
+                                                                                                                             ``fe_write_b_within_bound``
+RV-15  An RFMab starts while a bank set of its rank owes a     high     An RFM goes ahead of an urgent refresh of a unit it  top: ``test_rfm_before_refresh_deadline``,
+       refresh before the next tREFI boundary. The RFM holds            covers only while that refresh still fits after the  with the device model's deadline check at
+       the rank for tRFC and the refresh issues after its               RFM's tRFC or tRFCsb with 24 cycles to spare.        every clock
+       deadline (POSTPONE_MAX 0, tRFC 300, tREFI 640).                  Otherwise the RFM waits, and an RFM sequence whose
+                                                                        own refresh becomes late turns into a refresh
+                                                                        sequence.
+RV-16  RH_CFG written with reserved bits set (0xFFFF). The     low      RH_THRESHOLD is the 14-bit field [13:0], and only    unit: ``slave_errors`` (regs); top:
+       range check took 16 bits of write data and refused the           its lower bound of 2 is checked.                     ``test_rh_cfg_reserved_bits``
+       write with PSLVERR.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review
