@@ -135,6 +135,7 @@ test_init_state: ``test_init_state_events``                             the mix 
 test_faults: ``test_pool_bits_on_reserve_take``                         reads taken within their partitions' reserves while the pool holds one entry, every bit of ``rd_part_ready`` stays set
 test_faults: ``test_apb_after_short_core_reset``                        120 first APB accesses, a VERSION read or a register write, started 0 to 2 ``pclk`` cycles after a core reset of 2 to 7 cycles, ``pclk`` 2 to 14 ns
 test_faults: ``test_error_write_beats_behind_full_b``                   the remaining W beats of error writes with AxLEN 1 to 4 are taken back to back while 16 B responses are owed
+test_faults: ``test_rfm_before_refresh_deadline``                       same-bank refresh with RFMab, POSTPONE_MAX 0, tREFI 640 and RH_THRESHOLD 2 under eight partitions' random traffic
 test_faults: ``test_rh_cfg_reserved_bits``                              RH_CFG writes with reserved bits set, the range checked on RH_THRESHOLD alone
 ======================================================================= ===================================================================================================================================
 

@@ -178,6 +178,7 @@ TESTS = {
         "test_pool_bits_on_reserve_take",
         "test_apb_after_short_core_reset",
         "test_error_write_beats_behind_full_b",
+        "test_rfm_before_refresh_deadline",
         "test_rh_cfg_reserved_bits",
     ],
 }

@@ -5,6 +5,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from qdc_tb.device_model import CMD_PREAB, CMD_RFMAB, Timing
 from qdc_tb.env import (
     CLK_PERIOD_PS,
     CTRL_ENABLE,
@@ -18,7 +19,7 @@ from qdc_tb.env import (
     TopEnv,
     value_of,
 )
-from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR
+from qdc_tb.tlm import RESP_OKAY, RESP_SLVERR, STRB_ALL
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
 
@@ -32,6 +33,8 @@ RH_THRESHOLD_MAX = 16383
 POOL_CYCLES = 6000
 APB_RESET_CYCLES = 120000
 ERROR_WRITE_CYCLES = 12000
+RFM_CYCLES = 16000
+TRAFFIC_CYCLES = 8000
 RH_CFG_CYCLES = 4000
 
 
@@ -240,6 +243,55 @@ async def test_error_write_beats_behind_full_b(dut):
         await env.drain(limit=2000)
 
     assert not problems, "; ".join(problems)
+
+
+# RFM AHEAD OF A SAME-BANK REFRESH DEADLINE
+
+
+@cocotb.test(timeout_time=cycles_ns(RFM_CYCLES), timeout_unit="ns")
+async def test_rfm_before_refresh_deadline(dut):
+    timing = Timing(t_rfc=300, t_rfcsb=120, t_refi=640, postpone_max=0, pullin_max=0, rh_threshold=2)
+    config = Config(timing=timing, ref_same_bank=True, rfm_all_bank=True)
+    env = await start(dut, config)
+    rng = random.Random(SEED + 1400)
+
+    # Two rows in every bank, so that rows open again and again and RFMab follows RFMab on both ranks
+    rows = {(rank, bg, ba): rng.sample(range(1 << 16), 2) for rank in range(2) for bg in range(8) for ba in range(4)}
+    banks = list(rows)
+
+    # Maintenance commands are logged as they issue, because the device model stops the run at once
+    async def log_maintenance():
+        seen = 0
+        while True:
+            await RisingEdge(dut.clk)
+            for command in env.device.trace[seen:]:
+                if command.code >= CMD_PREAB:
+                    cocotb.log.info("clock %d: %s", command.clock, command)
+            seen = len(env.device.trace)
+
+    logger = cocotb.start_soon(log_maintenance())
+
+    # Random traffic of eight partitions. The device model fails the run at the first late refresh.
+    end = env.cycle + TRAFFIC_CYCLES
+    while env.cycle < end:
+        while len(env.pending_ar) + len(env.pending_aw) < 24:
+            bank = rng.choice(banks)
+            line = config.encode(*bank, rng.choice(rows[bank]), rng.randrange(128))
+            part = rng.randrange(8)
+            if rng.random() < 0.3:
+                strb = rng.randrange(1, STRB_ALL) if rng.random() < 0.3 else STRB_ALL
+                env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=rng.randrange(16), part=part)
+            else:
+                env.read(line_addr(line), rid=rng.randrange(16), part=part)
+        await env.cycles(1)
+    await env.drain(limit=4000)
+    logger.cancel()
+
+    device = env.device
+    rfms = sum(1 for mitigation in device.mitigations if mitigation[1] == CMD_RFMAB)
+    cocotb.log.info("%d RFMab, %d refreshes, smallest lead %d", rfms, len(device.refresh_log),
+                    min(device.lead_low.values()))
+    assert rfms, "no RFMab under the traffic, so the case was not reached"
 
 
 # RH_CFG RESERVED BITS
