@@ -118,7 +118,7 @@ def legal_value(reg, rng):
     if reg.name == "ADDR_MAP":
         value = (value & ~0x1F) | rng.randint(*rm.ROW_BITS_RANGE)
     if reg.name == "RH_CFG":
-        value = (value & ~0xFFFF) | rng.randint(*rm.RH_THRESHOLD_RANGE)
+        value = (value & ~0x3FFF) | rng.randint(*rm.RH_THRESHOLD_RANGE)
     if reg.name == "SCHED_WM":
         high = rng.randint(*rm.WM_HIGH_RANGE)
         low = rng.randint(0, high - 1)
@@ -192,9 +192,9 @@ async def slave_errors(dut):
 
     # RH_THRESHOLD limits
     rh_cfg = rm.BY_NAME["RH_CFG"].offset
-    for threshold in (0, 16384, 0xFFFF, 1, 2, 16383, 4096):
-        error = await env.write(rh_cfg, threshold)
-        assert error == (not 2 <= threshold <= 16383)
+    for value in (0, 16384, 0xFFFF, 1, 2, 16383, 0xFFFF_C001, 0x4002, 4096):
+        error = await env.write(rh_cfg, value)
+        assert error == (not 2 <= value & 0x3FFF <= 16383)
         await env.read(rh_cfg)
     # Watermark ranges: WM_HIGH 1 to 63, WM_LOW below it, MIN_WR_BATCH up to WM_HIGH - WM_LOW
     wm = rm.BY_NAME["SCHED_WM"].offset
@@ -1041,6 +1041,32 @@ async def core_reset_mid_transfer(dut):
     dut.rst_ni.value = 1
     env.model.reset_core()
     assert await hold_and_watch(env, 200)
+    await first_cycle_access(env, dut.pclk)
+
+
+@cocotb.test()
+async def short_core_reset_first_access(dut):
+    env = Env(dut)
+    await env.reset_both()
+    rng = random.Random(SEED + 19)
+    wm = rm.BY_NAME["SCHED_WM"].offset
+
+    # A core reset of 2 to 7 cycles at a random phase, then an access 0 to 2 pclk
+    # cycles after the release. It must complete normally, and a write must land.
+    for trial in range(40):
+        await Timer(rng.randint(1, PCLK_PS), unit="ps")
+        dut.rst_ni.value = 0
+        await ClockCycles(dut.clk, rng.randint(2, 7))
+        dut.rst_ni.value = 1
+        env.model.reset_core()
+        for _ in range(rng.randint(0, 2)):
+            await RisingEdge(dut.pclk)
+        if trial % 2:
+            await env.read(rm.BY_NAME["VERSION"].offset)
+        else:
+            await env.write(wm, (4 << 16) | (16 << 8) | (30 + trial))
+            await env.read(wm)
+        env.check_outputs()
     await first_cycle_access(env, dut.pclk)
 
 
