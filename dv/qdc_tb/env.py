@@ -563,6 +563,7 @@ class TopEnv:
         """
         self.streams = streams
         self.stream_turn = {False: 0, True: 0}
+        self.stream_first = ()  # partitions presented ahead of the round robin while their bits are set
         self.stream_driven = {False: None, True: None}
         cocotb.start_soon(self._stream_driver())
 
@@ -590,8 +591,8 @@ class TopEnv:
         """Round robin over the partitions whose ready bit is set and whose next request is on that channel."""
         dut = self.dut
         turn = self.stream_turn[write]
-        for offset in range(NUM_PART):
-            part = (turn + offset) % NUM_PART
+        order = list(self.stream_first) + [(turn + offset) % NUM_PART for offset in range(NUM_PART)]
+        for part in order:
             stream = self.streams.get(part)
             if stream is None or not (ready >> part) & 1:
                 continue
@@ -601,7 +602,8 @@ class TopEnv:
             stream.take()
             request.present_cycle = self.cycle
             self.stream_driven[write] = request
-            self.stream_turn[write] = (part + 1) % NUM_PART
+            if part not in self.stream_first:
+                self.stream_turn[write] = (part + 1) % NUM_PART
             if write:
                 self.presented_aw.append(request)
                 dut.s_axi_awid.value = request.rid

@@ -19,9 +19,11 @@ from qdc_tb.device_model import (
     CMD_WR,
     NUM_BA,
     NUM_BG,
+    Timing,
 )
 from qdc_tb.env import REG_CTRL, REG_INT_ENABLE, REG_STATUS, STATUS_INIT_DONE, Config, PartitionStream, TopEnv, \
     value_of
+from qdc_tb.obs_model import DRAM_TIME, read_counter
 from qdc_tb.part_model import (
     COLUMN_COST,
     ACT_OVERSHOOT,
@@ -319,6 +321,154 @@ async def test_fairness_conflict_on_weight_1(dut):
     await fairness(dut, conflict_part=3)
 
 
+# FAIRNESS IN ONE BANK GROUP
+
+FAIRNESS_WARMUP = 4000
+SHARE_AGREEMENT = 0.01  # counter shares against trace shares, absolute
+
+
+def two_column_rows(env, rng, part, bank_groups, write_share):
+    """Random rows of the partition's own bank groups on both ranks, two columns of each row in turn."""
+    state = {"row": None, "left": 0}
+
+    def make(cycle):
+        if not state["left"]:
+            state["row"] = (rng.randrange(2), rng.choice(bank_groups), rng.randrange(4),
+                            part * ROWS_PER_PART + rng.randrange(ROWS_PER_PART))
+            state["left"] = 2
+        state["left"] -= 1
+        line = line_addr(env.config.encode(*state["row"], rng.randrange(128)))
+        rid = 16 * part + rng.randrange(16)
+        if rng.random() < write_share:
+            request = env.new_request(True, line, rid=rid, part=part, data=rng.randbytes(64))
+        else:
+            request = env.new_request(False, line, rid=rid, part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def one_bank_group_conflicts(env, rng, part, write_share, all_misses=False):
+    """Rank 0, bank group 0, its four banks. Each request takes one column of a row drawn from 32 random rows, or,
+    with all_misses, the next row of its bank, so that no two requests of a bank share a row."""
+    rows = [part * ROWS_PER_PART + row for row in rng.sample(range(ROWS_PER_PART), 32)]
+    next_row = [0] * 4
+
+    def make(cycle):
+        bank = rng.randrange(4)
+        if all_misses:
+            row = part * ROWS_PER_PART + next_row[bank]
+            next_row[bank] = (next_row[bank] + 1) % ROWS_PER_PART
+        else:
+            row = rng.choice(rows)
+        line = line_addr(env.config.encode(0, 0, bank, row, rng.randrange(128)))
+        rid = 16 * part + rng.randrange(16)
+        if rng.random() < write_share:
+            request = env.new_request(True, line, rid=rid, part=part, data=rng.randbytes(64))
+        else:
+            request = env.new_request(False, line, rid=rid, part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+async def dram_time_counters(env, parts):
+    """DRAM_TIME of each partition, with the cycle in which its low half was read."""
+    values = {}
+    for part in parts:
+        cycle = env.cycle
+        value, _ = await read_counter(env, part, DRAM_TIME)
+        values[part] = (cycle, value)
+    return values
+
+
+async def shares_over_span(dut, name, weights, make_streams, seed_offset):
+    """Saturating partitions with RESERVE 15 each, shares of DRAM time over one span after warm-up."""
+    rng = random.Random(SEED + 900 + seed_offset)
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    for part, weight in weights.items():
+        parts[part].weight = weight
+        parts[part].reserve = 15
+    env = await bring_up(dut, parts, config=Config(timing=Timing(postpone_max=1)))
+    for part, stream in make_streams(env, rng).items():
+        env.stream_map[part] = stream
+    await run_until(env, env.cycle + FAIRNESS_WARMUP)
+    start = env.cycle
+    before = await dram_time_counters(env, weights)
+    await run_until(env, start + FAIRNESS_SPAN)
+    after = await dram_time_counters(env, weights)
+    env.stream_map.clear()
+    await env.drain(limit=10000)
+
+    # DRAM time from the trace
+    tracer = charges(env)
+    usage = tracer.usage(start, start + FAIRNESS_SPAN)
+    total = sum(usage[part] for part in weights)
+    assert sum(clocks for part, clocks in usage.items() if part not in weights) == 0, \
+        f"charges of partitions with no traffic: {dict(usage)}"
+    bus = env.device.bursts_between(start, start + FAIRNESS_SPAN) / FAIRNESS_SPAN
+    cocotb.log.info("%s: DRAM time %s, %.2f clocks a cycle, data bus %.3f busy, ACTs %s, unattributed %d", name,
+                    dict(usage), total / FAIRNESS_SPAN, bus, dict(tracer.act_counts(start, start + FAIRNESS_SPAN)),
+                    tracer.unattributed(start, start + FAIRNESS_SPAN))
+
+    # The same shares from the counters
+    counted = {part: after[part][1] - before[part][1] for part in weights}
+    traced = {part: tracer.usage(before[part][0], after[part][0])[part] for part in weights}
+    cocotb.log.info("%s: DRAM_TIME counters %s, trace over the same cycles %s", name, counted, traced)
+    for part in weights:
+        counter_share = counted[part] / sum(counted.values())
+        trace_share = traced[part] / sum(traced.values())
+        assert abs(counter_share - trace_share) <= SHARE_AGREEMENT, \
+            f"partition {part}: share {counter_share:.3f} from DRAM_TIME against {trace_share:.3f} from the trace"
+
+    passed = True
+    for part, share in ideal_shares(weights).items():
+        passed &= record_band(f"{name}_p{part}", usage[part] / total, share, FAIRNESS_TOLERANCE * share)
+    return passed
+
+
+OWN_BANK_GROUPS = {0: [0, 1], 1: [2, 3], 2: [4, 5], 3: [6, 7]}
+
+
+def conflicts_beside_pairs(write_share, all_misses=False):
+    def make(env, rng):
+        streams = {0: one_bank_group_conflicts(env, rng, 0, write_share, all_misses)}
+        for part in (1, 2, 3):
+            streams[part] = two_column_rows(env, rng, part, OWN_BANK_GROUPS[part], write_share)
+        return streams
+
+    return make
+
+
+@cocotb.test()
+async def test_fairness_one_bank_group_on_weight_4(dut):
+    """Partition 0 confines its row conflicts to bank group 0 of rank 0, with 75% reads on every partition."""
+    passed = await shares_over_span(dut, "one_bank_group_w4", {0: 4, 1: 3, 2: 2, 3: 1},
+                                    conflicts_beside_pairs(0.25), 0)
+    assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
+
+
+@cocotb.test()
+async def test_fairness_one_bank_group_misses_reads_only(dut):
+    """As above with reads only, and every request of partition 0 a row miss."""
+    passed = await shares_over_span(dut, "one_bank_group_misses_w4", {0: 4, 1: 3, 2: 2, 3: 1},
+                                    conflicts_beside_pairs(0, all_misses=True), 1)
+    assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
+
+
+@cocotb.test()
+async def test_fairness_weights_6_2_2_2(dut):
+    """Equal reserves and no conflicting partition: the weight-6 partition gets half of the DRAM time."""
+
+    def make(env, rng):
+        return {part: two_column_rows(env, rng, part, OWN_BANK_GROUPS[part], 0.25) for part in range(4)}
+
+    passed = await shares_over_span(dut, "weights_6_2_2_2", {0: 6, 1: 2, 2: 2, 3: 2}, make, 2)
+    assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
+
+
 # ISOLATION
 
 VICTIM_PERCENT = 10  # of peak, one read per cycle
@@ -364,17 +514,24 @@ class BankHistory:
                 row = None
         return row
 
-    def causes(self, bank, row, first, last):
-        """Causes of a wait, and (maintenance commands, other partitions' ACTs, WRs) counted in it."""
+    def causes(self, bank, row, first, last, victim_rows=None):
+        """Causes of a wait, and (maintenance commands, other partitions' ACTs, WRs) counted in it.
+
+        victim_rows, when given, holds the (bank, row) pairs of the reader, whose rows are not its own range.
+        """
+        def foreign_row(other):
+            if victim_rows is not None:
+                return other != row and (bank, other) not in victim_rows
+            return other != row and owner(0, 0, 0, other, 0) != 0
+
         found = set()
         during = [command for command in self.events[bank] if first <= command.cycle <= last]
         maintenance = sum(1 for command in during if command.code in RANK_CODES + SET_CODES)
         if maintenance:
             found.add(CAUSES[0])
-        foreign = [command.row for command in during if command.code == CMD_ACT
-                   and command.row != row and owner(0, 0, 0, command.row, 0) != 0]
+        foreign = [command.row for command in during if command.code == CMD_ACT and foreign_row(command.row)]
         opened = self.open_row(bank, first)
-        if foreign or (opened is not None and opened != row and owner(0, 0, 0, opened, 0) != 0):
+        if foreign or (opened is not None and foreign_row(opened)):
             found.add(CAUSES[1])
         writes = sum(1 for cycle in self.writes if first <= cycle <= last)
         if writes:
@@ -382,7 +539,7 @@ class BankHistory:
         return found or {CAUSES[3]}, (maintenance, len(foreign), writes)
 
 
-def log_tail_causes(env, reads, bound, mode):
+def log_tail_causes(env, reads, bound, mode, victim_rows=None):
     """Logs what each victim read above the bound waited for, and a table of the causes."""
     history = BankHistory(env.device.trace)
     counts = defaultdict(int)
@@ -390,7 +547,7 @@ def log_tail_causes(env, reads, bound, mode):
     for request in slow:
         rank, bg, ba, row, _ = env.config.decode(request.addr >> 6)
         found, (maintenance, foreign, writes) = history.causes((rank, bg, ba), row, request.accept_cycle,
-                                                               request.r_cycle)
+                                                               request.r_cycle, victim_rows)
         for cause in found:
             counts[cause] += 1
         cocotb.log.info("%s: read of rank %d bg %d ba %d row %#x accepted in cycle %d waited %d cycles with %d "
@@ -435,7 +592,7 @@ async def isolation(dut, same_bank):
                     "%d over %d reads, %d refresh commands", mode, parts[0].floor_pct, idle_mean, len(idle),
                     percentile(idle, 0.99), tail, percentile(loaded, 0.5), len(loaded),
                     env.device.refreshes(0) + env.device.refreshes(1))
-    passed = record_bound(f"isolation_p99_{mode}", tail, ISOLATION_FACTOR * idle_mean, asserted=same_bank)
+    passed = record_bound(f"isolation_p99_{mode}", tail, ISOLATION_FACTOR * idle_mean)
     await env.drain(limit=10000)
     measured = [request for request in victim.sent if not request.write
                 and first <= request.accept_cycle < first + loaded_cycles and hasattr(request, "r_cycle")]
@@ -451,8 +608,130 @@ async def test_isolation_same_bank_refresh(dut):
 
 @cocotb.test()
 async def test_isolation_all_bank_refresh(dut):
-    # All-bank refresh closes a rank for tRFC, so the tail is expected to miss; it is reported, not asserted.
-    await isolation(dut, same_bank=False)
+    passed, tail, idle = await isolation(dut, same_bank=False)
+    assert passed, f"p99 read latency {tail} under load, more than {ISOLATION_FACTOR} x idle {idle:.1f}"
+
+
+# ISOLATION WITH A PRIORITY READER
+
+PACED_READS = 1500
+IDLE_READS = 150
+READ_INTERVAL = 10  # cycles, one line a cycle being peak
+LOADED_WARMUP = 500
+HAMMER_ROWS = (4000, 4001)
+
+
+def every_interval_reads(env, rng, part, ids, count):
+    """Uniformly random lines, one made every READ_INTERVAL cycles until count have been made."""
+    state = {"next": env.cycle, "made": 0}
+
+    def make(cycle):
+        if cycle < state["next"] or state["made"] == count:
+            return None
+        state["next"] += READ_INTERVAL
+        state["made"] += 1
+        request = env.new_request(False, line_addr(rng.randrange(env.config.capacity)), rid=rng.choice(ids),
+                                  part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def uniform_mix(env, rng, part, write_share):
+    def make(cycle):
+        line = line_addr(rng.randrange(env.config.capacity))
+        rid = 16 * part + rng.randrange(16)
+        if rng.random() < write_share:
+            request = env.new_request(True, line, rid=rid, part=part, data=rng.randbytes(64))
+        else:
+            request = env.new_request(False, line, rid=rid, part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+def two_row_hammer(env, rng, part):
+    """Reads of rows 4000 and 4001 of rank 1, bank group 3, bank 2, in turn."""
+    turn = {"row": 0}
+
+    def make(cycle):
+        turn["row"] ^= 1
+        line = env.config.encode(1, 3, 2, HAMMER_ROWS[turn["row"]], rng.randrange(128))
+        request = env.new_request(False, line_addr(line), rid=16 * part + rng.randrange(16), part=part)
+        request.made_cycle = cycle
+        return request
+
+    return PartitionStream(make)
+
+
+async def priority_reader_isolation(dut, name, same_bank, write_share):
+    """Partition 0 reads every 10 cycles ahead of the other traffic, alone and then beside 15 saturating
+    partitions. Every reserve is 0 and partition 0 has FLOOR_PCT 30."""
+    rng = random.Random(SEED + 950 + 2 * int(same_bank) + int(write_share == 0))
+    parts = [PartCfg() for _ in range(NUM_PART)]
+    parts[0].floor_pct = demand_floor_pct(VICTIM_PERCENT, AcctCfg())
+    env = await bring_up(dut, parts, config=Config(timing=Timing(postpone_max=1)), same_bank=same_bank)
+    env.stream_first = (0,)
+    ids = range(4)
+
+    idle_reader = every_interval_reads(env, rng, 0, ids, IDLE_READS)
+    env.stream_map[0] = idle_reader
+    while len(idle_reader.sent) < IDLE_READS:
+        await env.cycles(READ_INTERVAL)
+    await env.drain(limit=2000)
+    idle = read_latencies(idle_reader.sent)
+    idle_mean = sum(idle) / len(idle)
+
+    for part in range(1, NUM_PART - 1):
+        env.stream_map[part] = uniform_mix(env, rng, part, write_share)
+    env.stream_map[NUM_PART - 1] = two_row_hammer(env, rng, NUM_PART - 1)
+    await env.cycles(LOADED_WARMUP)
+    reader = every_interval_reads(env, rng, 0, ids, PACED_READS)
+    env.stream_map[0] = reader
+    while len(reader.sent) < PACED_READS:
+        await env.cycles(READ_INTERVAL)
+    await env.wait(reader.sent, limit=5000)
+    end = env.cycle
+    for part in range(1, NUM_PART):
+        del env.stream_map[part]
+    await env.drain(limit=10000)
+
+    loaded = read_latencies(reader.sent)
+    assert len(loaded) == PACED_READS, f"{len(loaded)} of the reader's {PACED_READS} reads completed"
+    tail = percentile(loaded, 0.99)
+    bound = ISOLATION_FACTOR * idle_mean
+    first = reader.sent[0].accept_cycle
+    refreshes = sum(1 for command in env.device.trace if command.code in (CMD_REFAB, CMD_REFSB)
+                    and first <= command.cycle < end)
+    writes = sum(1 for request in env.accepted if request.write and first <= request.accept_cycle < end)
+    cocotb.log.info("%s: FLOOR_PCT %d, idle mean %.1f over %d reads, loaded p50 %d, p99 %d over %d reads, %d "
+                    "refreshes and %d writes taken meanwhile", name, parts[0].floor_pct, idle_mean, len(idle),
+                    percentile(loaded, 0.5), tail, len(loaded), refreshes, writes)
+    passed = record_bound(name, tail, bound)
+    victim_rows = set()
+    for request in reader.sent:
+        rank, bg, ba, row, _ = env.config.decode(request.addr >> 6)
+        victim_rows.add(((rank, bg, ba), row))
+    log_tail_causes(env, reader.sent, tail, name, victim_rows)
+    assert passed, f"p99 read latency {tail} beside 15 saturating partitions, more than {ISOLATION_FACTOR} x idle " \
+        f"{idle_mean:.1f}"
+
+
+@cocotb.test()
+async def test_isolation_priority_reader_same_bank(dut):
+    await priority_reader_isolation(dut, "priority_reader_same_bank", same_bank=True, write_share=0.3)
+
+
+@cocotb.test()
+async def test_isolation_priority_reader_all_bank(dut):
+    await priority_reader_isolation(dut, "priority_reader_all_bank", same_bank=False, write_share=0.3)
+
+
+@cocotb.test()
+async def test_isolation_priority_reader_reads_only(dut):
+    await priority_reader_isolation(dut, "priority_reader_reads_only", same_bank=True, write_share=0)
 
 
 # FLOORS AND CEILINGS
