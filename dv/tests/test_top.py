@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from qdc_tb import ecc_ref
-from qdc_tb.device_model import CMD_PRE, CMD_RD, CMD_REFAB, CMD_REFSB, CMD_WR, Timing
+from qdc_tb.device_model import CMD_PRE, CMD_RD, CMD_REFAB, CMD_REFSB, CMD_WR, NUM_RANK, SLOTS, Timing
 from qdc_tb.env import (
     BURST_WRAP,
     INT_PHY_FATAL,
@@ -30,11 +30,10 @@ from qdc_tb.tlm import RESP_DECERR, RESP_OKAY, RESP_SLVERR, STRB_ALL, Tlm
 SEED = int(os.environ.get("QDC_SEED", "1"))
 RESULTS = os.environ.get("QDC_RESULTS")
 
-# Refresh is owed once per tREFI from bring-up. A saturated rank postpones it up to POSTPONE_MAX + 1 intervals, so
-# the throughput runs use a budget of one: every window then carries the refreshes owed in it, about two per rank.
 WARMUP_CYCLES = 600
 WINDOW_CYCLES = 3000
 THROUGHPUT_POSTPONE_MAX = 1
+REFRESH_CLOSE_CYCLES = 64  # longest a due refresh waits for its rank to close, with margin
 
 
 async def start(dut, config=None, seed=SEED, enable=True):
@@ -589,36 +588,67 @@ async def test_rank_switch_in_faw(dut):
 # THROUGHPUT
 
 
-async def measure(env, make_request):
-    """Keep the AXI side saturated and count data-bus bursts in a window after warm-up."""
+async def measure(env, make_request, depth=8):
+    """Keeps the AXI side saturated and counts data-bus bursts and REFabs in a window after warm-up."""
     start = env.cycle
-    refreshes_before = sum(env.device.refreshes(rank) for rank in range(2))
-    while env.cycle < start + WARMUP_CYCLES + WINDOW_CYCLES:
-        while len(env.pending_ar) + len(env.pending_aw) < 8:
+    first = start + WARMUP_CYCLES
+    end = first + WINDOW_CYCLES
+    while env.cycle < end:
+        while len(env.pending_ar) + len(env.pending_aw) < depth:
             make_request()
         await env.cycles(1)
-    refreshes = sum(env.device.refreshes(rank) for rank in range(2)) - refreshes_before
-    bursts = env.device.bursts_between(start + WARMUP_CYCLES, start + WARMUP_CYCLES + WINDOW_CYCLES)
     env.pending_ar.clear()
     env.pending_aw.clear()
-    await env.drain()
-    return bursts / WINDOW_CYCLES, refreshes
+    bursts = env.device.bursts_between(first, end)
+    refreshes = [sum(1 for command in env.device.trace if command.code == CMD_REFAB and command.rank == rank
+                     and first <= command.cycle < end) for rank in range(NUM_RANK)]
+    return bursts / WINDOW_CYCLES, refreshes, refreshes_owed(env, first, end)
+
+
+def refreshes_owed(env, first, end):
+    """REFabs that each saturated rank must issue in cycles first to end.
+
+    From t0, the clock of the first command after CTRL.ENABLE, a refresh is owed at t0 and at every tREFI boundary
+    after it. A saturated rank always has requests queued, so it keeps exactly POSTPONE_MAX refreshes postponed, and
+    with a budget of one every boundary t0 + k * tREFI (k >= 1) makes a refresh due at once. Each boundary in the
+    window therefore owes one REFab, issued within the time the rank takes to close. At the reset tREFI of 10,140
+    clocks (1,267.5 cycles) the boundaries fall 1,267.5 and 2,535 cycles after t0, so a window from 600 to 3,600
+    cycles after bring-up owes two REFabs per rank.
+    """
+    t_refi = env.config.timing.t_refi
+    t0 = env.device.first_clock
+    assert env.config.timing.postpone_max == 1 and t0 is not None
+    owed = 0
+    boundary = t0 + t_refi
+    while boundary + SLOTS * REFRESH_CLOSE_CYCLES <= SLOTS * end:
+        owed += boundary >= SLOTS * first
+        boundary += t_refi
+    return owed
+
+
+def check_refreshes(name, refreshes, owed):
+    cocotb.log.info("%s: REFabs in the window per rank %s, owed %d each", name, refreshes, owed)
+    assert owed >= 2, f"the window owes {owed} REFabs per rank, so it does not show the refresh cost"
+    for rank, count in enumerate(refreshes):
+        assert count >= owed, f"rank {rank} issued {count} REFabs in the window, which owes {owed}"
 
 
 def throughput_config():
     return Config(timing=Timing(postpone_max=THROUGHPUT_POSTPONE_MAX))
 
 
+def random_reads(env, rng, ids=256):
+    capacity = env.config.capacity
+    return lambda: env.read(line_addr(rng.randrange(capacity)), rid=rng.randrange(ids), part=rng.randrange(16))
+
+
 @cocotb.test()
 async def test_throughput_random_read(dut):
     env = await start(dut, throughput_config())
     rng = random.Random(SEED + 100)
-    capacity = env.config.capacity
-    figure, refreshes = await measure(
-        env, lambda: env.read(line_addr(rng.randrange(capacity)), rid=rng.randrange(256), part=rng.randrange(16))
-    )
-    cocotb.log.info("random reads: %d refreshes in the run", refreshes)
-    assert refreshes >= 2, "refresh did not run during the measurement"
+    figure, refreshes, owed = await measure(env, random_reads(env, rng))
+    await env.drain()
+    check_refreshes("random reads", refreshes, owed)
     assert record("random_read", figure, 0.70), f"random 64-byte reads reach {figure:.3f} of peak, target 0.70"
 
 
@@ -632,7 +662,9 @@ async def test_throughput_sequential_read(dut):
         env.read(line_addr(position["line"]), rid=0, part=0)
         position["line"] += 1
 
-    figure, refreshes = await measure(env, next_read)
+    figure, refreshes, owed = await measure(env, next_read)
+    await env.drain()
+    check_refreshes("sequential reads", refreshes, owed)
     assert record("sequential_read", figure, 0.90), f"sequential reads reach {figure:.3f} of peak, target 0.90"
 
 
@@ -649,5 +681,7 @@ async def test_throughput_read_write(dut):
         else:
             env.read(line_addr(line), rid=rng.randrange(256), part=rng.randrange(16))
 
-    figure, refreshes = await measure(env, next_request)
+    figure, refreshes, owed = await measure(env, next_request)
+    await env.drain()
+    check_refreshes("random 2:1 reads and writes", refreshes, owed)
     assert record("read_write_2_1", figure, 0.60), f"random 2:1 read:write reaches {figure:.3f} of peak, target 0.60"
