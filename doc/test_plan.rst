@@ -53,7 +53,8 @@ test                                                                    what it 
 ``test_phy_fatal_late_burst``                                           one late burst: fatal status, no later read returns OKAY
 ``test_phy_fatal_missing_burst``                                        one missing burst, the same outcome
 ``test_rank_switch_in_faw``                                             rank switches inside a four-activate window
-``test_throughput_random_read``                                         random reads over both ranks with refresh, target 70%
+``test_throughput_random_read``                                         random reads over both ranks with refresh, target 70%, and every REFab the window owes on each rank
+``test_throughput_random_partitions``                                   random reads on 64 IDs with random partitions, four deep, on three traffic seeds with a core reset between them, target 70% on each, with 300-cycle slices logged
 ``test_throughput_sequential_read``                                     sequential reads on one ID, target 90%
 ``test_throughput_read_write``                                          random 2:1 reads and writes, target 60%
 test_frontend: ``test_held_read``, ``test_held_write``                  a request whose partition bit was clear is held and the channel stops
@@ -63,8 +64,11 @@ test_frontend: ``test_writes_after_phy_fatal``                          writes a
 test_frontend: ``test_reads_after_phy_fatal``                           queued and later reads complete with SLVERR in ID order
 test_frontend: ``test_capped_read_credit_after_phy_fatal``              a capped partition's read credit after the error
 test_frontend: ``test_error_reads_within_reserves``                     error reads count against their partition's reserve
-test_partition: ``test_fairness_*``                                     weights 4:3:2:1 with row conflicts on one partition, target within 5%
-test_partition: ``test_isolation_*``                                    p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for
+test_partition: ``test_fairness_conflict_*``                            weights 4:3:2:1 with row conflicts on one partition, target within 5%
+test_partition: ``test_fairness_one_bank_group_*``                      weights 4:3:2:1 with the weight-4 partition's conflicts in the four banks of one bank group of one rank, 75% reads, and reads only with every one of its requests a row miss, shares from the trace and the DRAM_TIME counters
+test_partition: ``test_fairness_weights_6_2_2_2``                       equal reserves and no conflicting partition, the weight-6 partition within 5% of half the DRAM time
+test_partition: ``test_isolation_*_refresh``                            p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for, both refresh modes
+test_partition: ``test_isolation_priority_reader_*``                    the same with every reserve 0, a reader on IDs 0 to 3 presented ahead of the others, uniform lines for all, and a hammer on two adjacent rows, in both refresh modes and with reads only
 test_partition: ``test_floor``                                          a 50% floor met over whole windows
 test_partition: ``test_ceiling_beside_normal_partition``                the ceiling and its overshoot bound, DR-2
 test_partition: ``test_reconfigure_at_ceiling``                         a commit under traffic while capped takes effect at the boundary

@@ -652,6 +652,37 @@ async def test_throughput_random_read(dut):
     assert record("random_read", figure, 0.70), f"random 64-byte reads reach {figure:.3f} of peak, target 0.70"
 
 
+# Traffic seeds run back to back, with a core reset and a new bring-up between them. They gave the three lowest
+# figures of seeds 0 to 303.
+RANDOM_PARTITION_SEEDS = (27, 92, 118)
+SLICE_CYCLES = 300
+
+
+@cocotb.test()
+async def test_throughput_random_partitions(dut):
+    """Random reads on 64 IDs, each with a random partition, presented four deep."""
+    env = await start(dut, throughput_config())
+    figures = []
+    for traffic_seed in RANDOM_PARTITION_SEEDS:
+        if figures:
+            await env.core_reset()
+            env.tlm = Tlm(env.log)
+            await env.bring_up()
+        rng = random.Random(1000 * SEED + 3400 + traffic_seed)
+        start_cycle = env.cycle + WARMUP_CYCLES
+        figure, refreshes, owed = await measure(env, random_reads(env, rng, ids=64), depth=4)
+        check_refreshes(f"traffic seed {traffic_seed}", refreshes, owed)
+        slices = [env.device.bursts_between(first, first + SLICE_CYCLES) / SLICE_CYCLES
+                  for first in range(start_cycle, start_cycle + WINDOW_CYCLES, SLICE_CYCLES)]
+        cocotb.log.info("traffic seed %d: %.3f of peak, slices of %d cycles %s", traffic_seed, figure, SLICE_CYCLES,
+                        " ".join(f"{value:.2f}" for value in slices))
+        figures.append((figure, traffic_seed))
+    await env.drain()
+    low, worst_seed = min(figures)
+    assert record("random_read_random_partitions", low, 0.70), \
+        f"random reads with random partitions reach {low:.3f} of peak on traffic seed {worst_seed}, target 0.70"
+
+
 @cocotb.test()
 async def test_throughput_sequential_read(dut):
     env = await start(dut, throughput_config())
