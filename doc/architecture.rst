@@ -148,6 +148,12 @@ WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it. Until 
 lag hold. Otherwise a batch whose writes belong mostly to held partitions waits for the hold to lift, and the urgent
 read waits with it.
 
+In write mode the read queue still offers the PRE and ACT candidates of urgent partitions (``row_early`` in
+``qdc_sched_select``), so an urgent read's row miss overlaps the batch and its RD can follow the write-to-read
+turnaround. Such a PRE takes the write-mode rule, which waits on the bank's queued write hits, rather than the urgent
+rule, which would let it close a row that the batch still needs and so lengthen the batch the read waits on. The
+ACT protects the read's row like any other, so the batch's writes cannot close it before its RD.
+
 Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
 picks rather than issued commands:
 

@@ -436,6 +436,9 @@ are visible at the slot interface, and tests may rely on them.
 - While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch started after 2 x WM_HIGH RDs
   does not end at WM_LOW. A batch also ends when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when
   a read of an urgent partition waits.
+- During a write batch the reads of urgent partitions still take their PREs and ACTs, so that such a read's row is
+  open when the batch ends. Such a PRE waits while write hits to the bank's open row are queued, as a write's PRE
+  does.
 - A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
   once. A read that waits on the write's line therefore never waits for the end of the window.
 

@@ -78,6 +78,7 @@ module qdc_sched_select
   logic [DEPTH-1:0] held;
   logic [DEPTH-1:0] lag_held;
   logic [DEPTH-1:0] urgent;
+  logic [DEPTH-1:0] row_early;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
   logic [DEPTH-1:0] act_plain;
@@ -95,6 +96,7 @@ module qdc_sched_select
   for (genvar j = 0; j < DEPTH; j++) begin : gen_entry
     logic [BANK_W-1:0] bank;
     logic              wants;
+    logic              wants_row;
 
     assign bank = entry_i[j].bank;
     assign rank[j] = bank[RANK_LSB+:RANK_W];
@@ -115,6 +117,10 @@ module qdc_sched_select
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
     assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]) && !locked_i[j];
     assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
+    // An urgent read opens its row during a write batch, so its RD can follow the batch's last
+    // WR. In write mode its PRE gives way to the batch's queued hits like any other PRE.
+    assign row_early[j] = !WRITE_QUEUE && write_mode_i && urgent[j] && !is_fill[j];
+    assign wants_row = pick_enable_i && entry_valid[j] && (direction_ok[j] || row_early[j]);
     // Fills and the scrub write-back are never held, as other requests may wait on them.
     assign lag_held[j] = |(part_lag_held_i & part_onehot[j]) && !is_fill[j]
         && !(WRITE_QUEUE && (j == WQ_SCRUB_IDX));
@@ -124,10 +130,10 @@ module qdc_sched_select
     // An ACT-limited partition's PRE would only close a row it cannot reopen. A lag-held PRE
     // still goes where live hits wait, because only a capped hit streak lets a PRE pass them, and
     // those hits need the bank closed.
-    assign act_plain[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
+    assign act_plain[j] = wants_row && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
         && !lag_held[j];
-    assign pre_cand[j] = wants && !held[j] && !entry_i[j].hit
-        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
+    assign pre_cand[j] = wants_row && !held[j] && !entry_i[j].hit
+        && ((urgent[j] && !row_early[j]) ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
         && !(lag_held[j] && !bank_hit_live_i[bank]);
     // The ACT of a granted row miss goes in either direction and is not lag-held. In a priority
     // cycle of the bank unit the plain candidates are put aside.
