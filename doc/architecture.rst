@@ -154,11 +154,18 @@ picks rather than issued commands:
 - A pick counts from the cycle it reaches S2. S1a cannot see the pick that S1b makes in the same cycle, so when one
   pick is left, a bank's column candidates, or the write queue's WR candidates, are offered only every other cycle.
   The last pick is never doubled, at the cost of at most one idle cycle.
+- Every rule of this kind takes its cycles from one free-running flop, ``offer_phase_q`` in ``qdc_scheduler``.
+  With a flop of its own per rule, the write hold and a bank's last hit-streak pick could settle in opposite cycles,
+  and the bank's write hit would never be picked. The drain unit treats an off-phase cycle as one with a pick on its
+  way, and the bank unit blocks a bank with one pick left in that cycle.
 - The batch count takes back a pick that S2 dropped once its issue slot shows empty. The hit streak keeps it, which
   can end a streak one column command early.
 - The auto-precharge bit of a column pick is set in S2, from row-hit summaries taken in the cycle of the pick with
   the two picks before it masked. A second hit on the bank then means a request that still needs its command. The
-  bit passes a 64-to-1 multiplexer after the S1b flops, and S1a masks the bank from the same signal.
+  pick just before it was masked whether or not S2 issued it, so a bank whose pick of the cycle before shows no
+  issue on ``tc_issue`` gets no auto-precharge. The bit passes a 64-to-1 multiplexer after the S1b flops, and S1a
+  masks the bank from the same signal. The dropped-pick term is an AND of a flop and the column lane's bank decode
+  beside the hit-summary terms, and it adds one gate level to that path.
 
 The scheduler keeps its own copy of the write queue's lock bits, set by a WR pick and cleared when the entry leaves
 the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
@@ -174,11 +181,12 @@ after it was set.
 S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues
 from the next state of the reservations and registers them, and passes three bank vectors: ACT-ready and not
 reserved, ACT-ready and reserved for a read, and ACT-ready and reserved for a write. An entry is a reserved ACT
-candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. A bank whose reserved ACT
-is ready takes priority in every other cycle: in that cycle S1a drops every plain ACT candidate, so the reserved
-ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and alternating keeps the cycle
-after a reserved pick for the other ACTs instead of offering the picked bank twice. This costs S1a one gate level
-and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold, because its PRE was already
+candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. While a reserved ACT is
+ready, the reserved candidates take priority in the cycles of ``offer_phase_q``. In those cycles S1a drops every
+plain ACT candidate, so the reserved ones reach S1b alone, and the other cycles are left to the plain ACTs. A phase
+per bank would let two reserved banks cover both cycles between them. This costs S1a one gate level and leaves S1b
+as it was. The two ranks' ACTs take turns on ties, and the turn passes on each tie rather than each cycle, so it
+cannot settle against the phase either. A reserved candidate ignores the direction and the lag hold, because its PRE was already
 granted, but not the cap or the ACT limit.
 
 The protection masks the bank's PRE flags and the idle timer's precharge flag. It yields in forced write mode,

@@ -150,6 +150,17 @@ RV-9   After a reset of either side, the APB side links up on  high     The APB 
        access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
        write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
                                                                         after its own reset.
+RV-10  No RD or WR issues for thousands of cycles at HIT_CAP 1 high     The write hold, the last pick of a hit streak and    top: ``test_liveness_hit_cap_one``
+       under random traffic. With one WR left in the batch,             the reserved-ACT priority take their alternate
+       the write hold and a bank's last hit-streak pick are             cycles from one shared phase flop. The two ranks'
+       each offered every other cycle, each from its own flop,          ACT turn passes on each tie instead of each cycle.
+       and settle in opposite cycles, so the write hit is
+       never picked.
+RV-11  A RD carries auto-precharge while another read of its   medium   The bank unit withholds auto-precharge from a bank   top:
+       row is queued, when the pick of the cycle before it to           whose pick of the cycle before shows no issue on the ``test_liveness_auto_precharge_last_read``
+       that row was dropped in S2. The row summary had masked           column lane.
+       the dropped pick as if it issued, and a second ACT
+       follows.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review

@@ -24,6 +24,15 @@ module qdc_sched_drain_formal
   logic write_mode;
   logic write_hold;
   logic write_lag_exempt;
+  logic offer_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_phase_q <= 1'b0;
+    end else begin
+      offer_phase_q <= !offer_phase_q;
+    end
+  end
 
   qdc_sched_drain u_dut (
       .clk_i                    (clk_i),
@@ -42,6 +51,7 @@ module qdc_sched_drain_formal
       .wr_picked_i              (wr_picked_i),
       .rd_issued_i              (rd_issued_i),
       .wr_issued_i              (wr_issued_i),
+      .offer_phase_i            (offer_phase_q),
       .write_mode_o             (write_mode),
       .write_hold_o             (write_hold),
       .write_lag_exempt_o       (write_lag_exempt)
@@ -187,7 +197,8 @@ module qdc_sched_drain_formal
   // BATCH END
   // With every offered WR picked and issued, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3
   // cycles of a read starting to wait. WR candidates are held only while a pick is on its way
-  // from S1a to S2, so at least one WR is picked in every three cycles.
+  // from S1a to S2, or in the off phase once one more pick could end the batch, so at least
+  // one WR is picked in every three cycles.
   localparam int unsigned WAIT_W = QCOUNT_W + 1;
 
   logic [  WAIT_W-1:0] wait_cycles_q;

@@ -16,6 +16,7 @@ module qdc_sched_bank
     input  logic            [STREAK_W-1:0] hit_cap_i,
     input  logic            [  IDLE_W-1:0] idle_timeout_i,
     input  logic                           auto_precharge_i,
+    input  logic                           offer_phase_i,
     input  qdc_bank_state_t                tc_bank_state_i          [NUM_BANK],
     // Only the command, bank and auto-precharge fields of issues and picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -137,9 +138,13 @@ module qdc_sched_bank
 
   // AUTO-PRECHARGE OF THE PICK IN S2
   // The hit summaries were taken in the cycle of this pick, with the two picks before it masked,
-  // so a request still behind it shows as a second hit.
+  // so a request still behind it shows as a second hit. The pick just before it was masked
+  // whether or not it issued, so a bank whose previous pick was dropped gets no auto-precharge.
   logic [NUM_BANK-1:0] bank_ap_ok;
+  logic [NUM_BANK-1:0] col_pick_prev_q;  // bank of the last cycle's S2 pick
+  logic [NUM_BANK-1:0] col_pick_dropped;
 
+  assign col_pick_dropped = col_pick_prev_q & ~issue_col_bank;
   assign sched_col_ap_o = bank_ap_ok[sched_col_pick_i.bank];
 
   // PICK MASKS
@@ -166,8 +171,9 @@ module qdc_sched_bank
 
   // HIT STREAK
   // The streak counts column picks, so the pick in S2 is added to the count. S1a cannot see the
-  // pick that S1b makes in its own cycle, so with one column left a bank is offered only every
-  // other cycle, and the last pick is never doubled.
+  // pick that S1b makes in its own cycle, so with one column left a bank is offered only in the
+  // cycles of the shared offer phase, and the last pick is never doubled. The write hold of the
+  // direction unit follows the same phase, so the two never block each other's cycles for good.
   logic [STREAK_W-1:0] streak_q      [NUM_BANK];
   logic [NUM_BANK-1:0] col_offered_q;
   logic [NUM_BANK-1:0] cap_reached;
@@ -184,7 +190,8 @@ module qdc_sched_bank
     assign picks = {1'b0, streak_q[b]} + (STREAK_W + 1)'(pick_col_bank[b]);
     assign one_left = picks == {1'b0, hit_cap_i} - 1'b1;
     assign cap_reached[b] = (hit_cap_i != '0) && (picks >= {1'b0, hit_cap_i});
-    assign cap_col_block[b] = cap_reached[b] || ((hit_cap_i != '0) && one_left && col_offered_q[b]);
+    assign cap_col_block[b] = cap_reached[b]
+        || ((hit_cap_i != '0) && one_left && (col_offered_q[b] || !offer_phase_i));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -199,9 +206,11 @@ module qdc_sched_bank
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      col_offered_q <= '0;
+      col_offered_q   <= '0;
+      col_pick_prev_q <= '0;
     end else begin
-      col_offered_q <= bank_rd_ok_o | bank_wr_ok_o;
+      col_offered_q   <= bank_rd_ok_o | bank_wr_ok_o;
+      col_pick_prev_q <= pick_col_bank;
     end
   end
 
@@ -405,28 +414,15 @@ module qdc_sched_bank
           && (!bank_hit_live_s1a_i[b] || cap_reached[b]) && !protected_row;
       bank_pre_ok_urgent_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
           && (!bank_hit_urgent_s1a_i[b] || cap_reached[b]) && !protected_row;
-      bank_ap_ok[b] = auto_precharge_i && !hit_elsewhere;
+      bank_ap_ok[b] = auto_precharge_i && !hit_elsewhere && !col_pick_dropped[b];
     end
   end
 
   // RESERVED ACT PRIORITY
-  // A bank whose reserved ACT is ready puts the plain ACT candidates aside in every other cycle.
-  // S1a cannot see the pick that S1b makes in its own cycle, so a priority cycle is never
-  // followed by one for the same bank, and the cycle after a reserved pick is left to the others.
-  logic [NUM_BANK-1:0] reserved_ready;
-  logic [NUM_BANK-1:0] reserved_first;
-  logic [NUM_BANK-1:0] reserved_offered_q;
-
-  assign reserved_ready = rq_bank_reserved_act_ok_o | wq_bank_reserved_act_ok_o;
-  assign reserved_first = reserved_ready & ~reserved_offered_q;
-  assign reserved_act_ready_o = |reserved_first;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_offered_q <= '0;
-    end else begin
-      reserved_offered_q <= reserved_first;
-    end
-  end
+  // While a reserved ACT is ready, the plain ACT candidates are put aside in the cycles of the
+  // shared offer phase, so every other cycle is left to them whatever the number of reserved
+  // banks. Per-bank phases could cover both cycles between two banks.
+  assign reserved_act_ready_o = offer_phase_i
+      && |(rq_bank_reserved_act_ok_o | wq_bank_reserved_act_ok_o);
 
 endmodule

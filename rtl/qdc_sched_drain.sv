@@ -18,6 +18,7 @@ module qdc_sched_drain
     input  logic                wr_picked_i,                // WR pick in S2
     input  logic                rd_issued_i,
     input  logic                wr_issued_i,
+    input  logic                offer_phase_i,              // shared phase of every-other-cycle offers
     output logic                write_mode_o,
     output logic                write_hold_o,               // no WR candidates this cycle
     output logic                write_lag_exempt_o          // batch writes outside the lag hold
@@ -39,14 +40,14 @@ module qdc_sched_drain
   logic                pick_drop;
   logic [  QCOUNT_W:0] picks;
   logic [  QCOUNT_W:0] picks_resolved;
-  logic [  QCOUNT_W:0] picks_offered;
+  logic [  QCOUNT_W:0] picks_near;
 
   assign pick_step = write_mode_q ? wr_picked_i : rd_picked_i;
   assign pick_drop = (batch_count_q != '0)
       && (write_mode_q ? (wr_in_s3_q && !wr_issued_i) : (rd_in_s3_q && !rd_issued_i));
   assign picks = {1'b0, batch_count_q} + (QCOUNT_W + 1)'(pick_step);
   assign picks_resolved = {1'b0, batch_count_q} - (QCOUNT_W + 1)'(pick_drop);
-  assign picks_offered = picks + (QCOUNT_W + 1)'(write_offered_q);
+  assign picks_near = picks + (QCOUNT_W + 1)'(write_offered_q || !offer_phase_i);
 
   // WATERMARKS
   logic                high_reached;
@@ -65,14 +66,17 @@ module qdc_sched_drain
 
   // WR HOLD
   // S1a cannot see the pick that S1b makes in its own cycle, so WR candidates are held back
-  // while that pick could be the last of the batch. Only flops feed the hold.
+  // while that pick could be the last one needed. At that point WRs are offered only in the
+  // cycles of the shared offer phase, which the bank unit's hit-streak limit also follows.
+  // With a phase of its own each rule could settle in the cycles the other one blocks, and
+  // no WR would ever be picked. Only flops feed the hold.
   logic length_end_near;
   logic urgent_end_near;
 
   assign length_end_near = read_pending_s1a_i && !wq_sched_force_write_i
-      && (picks_offered >= {1'b0, batch_limit});
+      && (picks_near >= {1'b0, batch_limit});
   assign urgent_end_near = urgent_read_s1a_i
-      && (!high_entry_q || (picks_offered >= {1'b0, min_wr_batch_i}));
+      && (!high_entry_q || (picks_near >= {1'b0, min_wr_batch_i}));
   assign write_hold_o = write_mode_q && (length_end_near || urgent_end_near);
 
   // MODE CHANGES

@@ -78,6 +78,20 @@ module qdc_scheduler
     end
   end
 
+  // OFFER PHASE
+  // Rules that offer a candidate only in every other cycle all take their cycles from this flop,
+  // because two such rules with phases of their own can settle in opposite cycles and block
+  // the candidate for good.
+  logic offer_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_phase_q <= 1'b0;
+    end else begin
+      offer_phase_q <= !offer_phase_q;
+    end
+  end
+
   // DIRECTION
   logic write_mode;
   logic write_hold;
@@ -108,6 +122,7 @@ module qdc_scheduler
       .wr_picked_i              (sched_col_pick_q.valid && sched_col_pick_q.write),
       .rd_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD),
       .wr_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR),
+      .offer_phase_i            (offer_phase_q),
       .write_mode_o             (write_mode),
       .write_hold_o             (write_hold),
       .write_lag_exempt_o       (write_lag_exempt)
@@ -173,6 +188,7 @@ module qdc_scheduler
       .hit_cap_i                (cfg_i.sched.hit_cap),
       .idle_timeout_i           (cfg_i.sched.idle_timeout),
       .auto_precharge_i         (cfg_i.sched.auto_precharge),
+      .offer_phase_i            (offer_phase_q),
       .tc_bank_state_i          (tc_bank_state_i),
       .tc_issue_i               (tc_issue_i),
       .ref_sched_block_i        (ref_sched_block_i),
@@ -573,9 +589,11 @@ module qdc_scheduler
   end
 
   // ACTIVATE RANK ORDER
-  // Ranks whose best ACTs come from one partition take turns.
+  // Ranks whose best ACTs come from one partition take turns. The turn passes on each such tie
+  // rather than every cycle, so a tie that comes only in alternate cycles still alternates.
   qdc_row_pick_t act_pick    [NUM_RANK];
   logic          rank_turn_q;
+  logic          rank_tie;
   logic          rank0_ahead;
   logic          rank0_first;
   qdc_row_pick_t act_best;
@@ -593,7 +611,8 @@ module qdc_scheduler
         rank0_ahead |= act_first[0][q] && act_first[1][p] && part_ahead_s1a_q[q][p];
       end
     end
-    if (|(act_first[0] & act_first[1])) begin
+    rank_tie = |(act_first[0] & act_first[1]);
+    if (rank_tie) begin
       rank0_ahead = !rank_turn_q;
     end
 
@@ -605,7 +624,7 @@ module qdc_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_turn_q <= 1'b0;
-    end else begin
+    end else if (rank_tie && pick_enable) begin
       rank_turn_q <= !rank_turn_q;
     end
   end
