@@ -143,10 +143,14 @@ mode starts at WM_HIGH counted over entries that can make progress, when no read
 queue forces it. While reads wait, WM_HIGH starts a batch only after a read phase of WM_HIGH - WM_LOW RDs, which
 keeps a saturating write stream from taking every turn. Writes left below WM_HIGH get a batch after a read phase of
 2 x WM_HIGH RDs, and that batch runs past WM_LOW, so a saturating read stream cannot hold them for good. A batch
-ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. A batch entered at
-WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it. Until it has, its writes are outside the
-lag hold. Otherwise a batch whose writes belong mostly to held partitions waits for the hold to lift, and the urgent
-read waits with it.
+ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. An urgent read ends
+a batch only once the batch has sent its minimum (``batch_min``). The minimum is MIN_WR_BATCH WRs for a batch
+entered at WM_HIGH or after the long read phase, and one WR for any other batch, or when MIN_WR_BATCH is 0. Until
+then the urgent read does not hold the batch's WRs either, and the writes are outside the lag hold. Otherwise a batch
+whose writes belong mostly to held partitions waits for the hold to lift, and the urgent read waits with it. A
+forced batch does not yield to an urgent read at all. It runs until the WR that the waiting read needs has been
+sent and the write queue drops ``wq_sched_force_write``, because a forced batch that ended earlier would start
+again in the next cycle and send nothing.
 
 Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
 picks rather than issued commands:
@@ -327,7 +331,7 @@ window-end pulse that applies staged configuration in the register file. The ord
   together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
   ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
   ``wq_sched_force_write`` is high, every write. The drain unit's ``write_lag_exempt_o`` frees every write in the
-  same way while an urgent read waits on a batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one
+  same way while an urgent read waits on a batch that has not yet sent its minimum. It is a flop, so it acts one
   cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
   the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual

@@ -161,6 +161,12 @@ RV-11  A RD carries auto-precharge while another read of its   medium   The bank
        that row was dropped in S2. The row summary had masked           column lane.
        the dropped pick as if it issued, and a second ACT
        follows.
+RV-12  A batch entered by force or after 2 x WM_HIGH RDs has   high     Every batch sends one WR, and a batch entered at     top:
+       no minimum. While an urgent read waits it holds every            WM_HIGH or after the long read phase MIN_WR_BATCH    ``test_liveness_writes_beside_urgent_reader``;
+       WR and ends in its first cycle, so writes below WM_HIGH          WRs, before an urgent read ends it or holds its WRs. ``make formal``: ``drain_batch_sends_wr``;
+       never drain and forced write mode turns over every               A forced batch does not yield to urgent reads.       drain checker ``a_batch_sends_wr``
+       cycle with no WR. MIN_WR_BATCH 0 does the same for
+       every batch.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review

@@ -434,8 +434,13 @@ are visible at the slot interface, and tests may rely on them.
   saturating write stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once
   2 x WM_HIGH RDs have gone since then, so they never wait for good behind a saturating read stream.
 - While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch started after 2 x WM_HIGH RDs
-  does not end at WM_LOW. A batch also ends when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when
-  a read of an urgent partition waits.
+  does not end at WM_LOW. A batch also ends when no write can be picked, or when a read of an urgent partition
+  waits once the batch has sent its minimum.
+- The minimum is MIN_WR_BATCH WRs for a batch started at WM_HIGH or after 2 x WM_HIGH RDs, and one WR for any other
+  batch or when MIN_WR_BATCH is 0. A waiting read of an urgent partition neither ends a batch nor holds back its
+  WRs before the minimum has gone.
+- While a read waits on a write entry whose older entry of the same line has not yet sent its WR, the batch does
+  not end for an urgent read, so it sends the WR that the read needs.
 - A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
   once. A read that waits on the write's line therefore never waits for the end of the window.
 
@@ -531,8 +536,8 @@ issue. These never wait on the hold:
 - the ACT of a request whose PRE has issued, while the bank is reserved for it (see Row misses),
 - every write while write mode is forced because a read waits on a write entry whose older entry of the same line
   has not yet sent its WR,
-- every write while a read of an urgent partition waits on a batch that started at WM_HIGH and has not yet sent
-  MIN_WR_BATCH WRs,
+- every write while a read of an urgent partition waits on a batch that has not yet sent its minimum (see
+  Scheduling),
 - the scrub read and the scrub write-back,
 - commands on the maintenance lane and idle-timeout precharges.
 

@@ -228,6 +228,28 @@ module qdc_sched_drain_formal
     end
   end
 
+  // BATCH MINIMUM
+  // A batch ends with no WR sent only when no write is left to pick, when a read waits at
+  // WM_LOW, or when the controller is disabled. The batch count holds only the pick in S3
+  // until a WR has issued, which carries the proof through induction.
+  logic write_mode_q;
+  logic sent_q;
+  logic empty_end_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_mode_q   <= 1'b0;
+      sent_q         <= 1'b0;
+      empty_end_ok_q <= 1'b0;
+    end else begin
+      write_mode_q   <= write_mode;
+      sent_q         <= write_mode && (sent_q || wr_issued_i);
+      empty_end_ok_q <= !enable_i || !(write_pending_s1a_i || fill_pending_s1a_i)
+          || (read_pending_s1a_i && !wq_sched_force_write_i
+              && wq_sched_progress_count_i <= wm_low_i);
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (checking) begin
@@ -239,6 +261,10 @@ module qdc_sched_drain_formal
                                        || waited_wrs_q <= COUNT_W'(batch_limit));
       drain_batch_ends : assert (!read_waits || sched_wm_written
                                  || 32'(wait_cycles_q) <= 3 * 32'(batch_limit) + 3);
+      drain_sent_count : assert (!write_mode || sent_q
+                                 || u_dut.batch_count_q <= QCOUNT_W'(wr_in_s3_q));
+      drain_batch_sends_wr : assert (!(write_mode_q && !write_mode) || sent_q || empty_end_ok_q);
+      drain_forced_not_held : assert (!(write_mode && wq_sched_force_write_i && write_hold));
     end
   end
 

@@ -54,6 +54,7 @@ module qdc_sched_drain
   logic                low_reached;
   logic [QCOUNT_W-1:0] batch_limit;
   logic                batch_done;
+  logic [QCOUNT_W-1:0] batch_min;
   logic                min_batch_done;
   logic                write_side_pending;
 
@@ -61,7 +62,9 @@ module qdc_sched_drain
   assign low_reached = wq_sched_progress_count_i <= wm_low_i;
   assign batch_limit = (wm_high_i > wm_low_i) ? wm_high_i - wm_low_i : '0;
   assign batch_done = picks_resolved >= {1'b0, batch_limit};
-  assign min_batch_done = !high_entry_q || (picks_resolved >= {1'b0, min_wr_batch_i});
+  assign batch_min = ((high_entry_q || long_entry_q) && (min_wr_batch_i != '0)) ? min_wr_batch_i
+      : QCOUNT_W'(1);
+  assign min_batch_done = picks_resolved >= {1'b0, batch_min};
   assign write_side_pending = write_pending_s1a_i || fill_pending_s1a_i;
 
   // WR HOLD
@@ -72,11 +75,12 @@ module qdc_sched_drain
   // no WR would ever be picked. Only flops feed the hold.
   logic length_end_near;
   logic urgent_end_near;
+  logic urgent_may_end;
 
+  assign urgent_may_end = urgent_read_s1a_i && !wq_sched_force_write_i;
   assign length_end_near = read_pending_s1a_i && !wq_sched_force_write_i
       && (picks_near >= {1'b0, batch_limit});
-  assign urgent_end_near = urgent_read_s1a_i
-      && (!high_entry_q || (picks_near >= {1'b0, min_wr_batch_i}));
+  assign urgent_end_near = urgent_may_end && (picks_near >= {1'b0, batch_min});
   assign write_hold_o = write_mode_q && (length_end_near || urgent_end_near);
 
   // MODE CHANGES
@@ -84,8 +88,9 @@ module qdc_sched_drain
   // because a saturating write stream would otherwise leave the reads one cycle per batch.
   // Writes left below the high watermark get a batch after 2 x WM_HIGH RDs, which runs past the
   // low watermark, so a saturating read stream cannot hold them for good.
-  // A forced drain ignores the watermarks so that it does not turn around every cycle while
-  // reads are queued, but it still yields to an urgent read.
+  // A forced drain ignores the watermarks and urgent reads until the write that a read waits on
+  // has sent its WR, because ending it earlier only brings it back in the next cycle.
+  // Any other batch sends batch_min WRs before an urgent read ends it.
   logic enter_write;
   logic leave_write;
   logic reads_long;
@@ -96,7 +101,7 @@ module qdc_sched_drain
       && ((high_reached && (batch_done || !read_pending_s1a_i)) || wq_sched_force_write_i
           || (!read_pending_s1a_i && write_pending_s1a_i) || (write_pending_s1a_i && reads_long));
   assign leave_write = write_mode_q
-      && (!write_side_pending || (urgent_read_s1a_i && min_batch_done)
+      && (!write_side_pending || (urgent_may_end && min_batch_done)
           || (read_pending_s1a_i && !wq_sched_force_write_i
               && ((low_reached && !long_entry_q) || batch_done)));
 
@@ -145,9 +150,8 @@ module qdc_sched_drain
   end
 
   // LAG EXEMPTION
-  // An urgent read cannot end a batch entered at WM_HIGH before MIN_WR_BATCH WRs, so until then
-  // the batch's writes leave the lag hold. A batch of held writes would otherwise wait for the
-  // hold to lift, and the urgent read with it.
+  // An urgent read cannot end a batch before its minimum, so until then the batch's writes
+  // leave the lag hold. Held writes would otherwise keep the urgent read waiting as well.
   logic write_lag_exempt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
