@@ -143,10 +143,14 @@ mode starts at WM_HIGH counted over entries that can make progress, when no read
 queue forces it. While reads wait, WM_HIGH starts a batch only after a read phase of WM_HIGH - WM_LOW RDs, which
 keeps a saturating write stream from taking every turn. Writes left below WM_HIGH get a batch after a read phase of
 2 x WM_HIGH RDs, and that batch runs past WM_LOW, so a saturating read stream cannot hold them for good. A batch
-ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. A batch entered at
-WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it. Until it has, its writes are outside the
-lag hold. Otherwise a batch whose writes belong mostly to held partitions waits for the hold to lift, and the urgent
-read waits with it.
+ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. An urgent read ends
+a batch only once the batch has sent its minimum (``batch_min``). The minimum is MIN_WR_BATCH WRs for a batch
+entered at WM_HIGH or after the long read phase, and one WR for any other batch, or when MIN_WR_BATCH is 0. Until
+then the urgent read does not hold the batch's WRs either, and the writes are outside the lag hold. Otherwise a batch
+whose writes belong mostly to held partitions waits for the hold to lift, and the urgent read waits with it. A
+forced batch does not yield to an urgent read at all. It runs until the WR that the waiting read needs has been
+sent and the write queue drops ``wq_sched_force_write``, because a forced batch that ended earlier would start
+again in the next cycle and send nothing.
 
 In write mode the read queue still offers the PRE and ACT candidates of urgent partitions (``row_early`` in
 ``qdc_sched_select``), so an urgent read's row miss overlaps the batch and its RD can follow the write-to-read
@@ -160,11 +164,18 @@ picks rather than issued commands:
 - A pick counts from the cycle it reaches S2. S1a cannot see the pick that S1b makes in the same cycle, so when one
   pick is left, a bank's column candidates, or the write queue's WR candidates, are offered only every other cycle.
   The last pick is never doubled, at the cost of at most one idle cycle.
+- Every rule of this kind takes its cycles from one free-running flop, ``offer_phase_q`` in ``qdc_scheduler``.
+  With a flop of its own per rule, the write hold and a bank's last hit-streak pick could settle in opposite cycles,
+  and the bank's write hit would never be picked. The drain unit treats an off-phase cycle as one with a pick on its
+  way, and the bank unit blocks a bank with one pick left in that cycle.
 - The batch count takes back a pick that S2 dropped once its issue slot shows empty. The hit streak keeps it, which
   can end a streak one column command early.
 - The auto-precharge bit of a column pick is set in S2, from row-hit summaries taken in the cycle of the pick with
   the two picks before it masked. A second hit on the bank then means a request that still needs its command. The
-  bit passes a 64-to-1 multiplexer after the S1b flops, and S1a masks the bank from the same signal.
+  pick just before it was masked whether or not S2 issued it, so a bank whose pick of the cycle before shows no
+  issue on ``tc_issue`` gets no auto-precharge. The bit passes a 64-to-1 multiplexer after the S1b flops, and S1a
+  masks the bank from the same signal. The dropped-pick term is an AND of a flop and the column lane's bank decode
+  beside the hit-summary terms, and it adds one gate level to that path.
 
 The scheduler keeps its own copy of the write queue's lock bits, set by a WR pick and cleared when the entry leaves
 the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
@@ -180,11 +191,12 @@ after it was set.
 S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues
 from the next state of the reservations and registers them, and passes three bank vectors: ACT-ready and not
 reserved, ACT-ready and reserved for a read, and ACT-ready and reserved for a write. An entry is a reserved ACT
-candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. A bank whose reserved ACT
-is ready takes priority in every other cycle: in that cycle S1a drops every plain ACT candidate, so the reserved
-ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and alternating keeps the cycle
-after a reserved pick for the other ACTs instead of offering the picked bank twice. This costs S1a one gate level
-and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold, because its PRE was already
+candidate when its owner bit is set and its bank is ACT-ready and reserved for its queue. While a reserved ACT is
+ready, the reserved candidates take priority in the cycles of ``offer_phase_q``. In those cycles S1a drops every
+plain ACT candidate, so the reserved ones reach S1b alone, and the other cycles are left to the plain ACTs. A phase
+per bank would let two reserved banks cover both cycles between them. This costs S1a one gate level and leaves S1b
+as it was. The two ranks' ACTs take turns on ties, and the turn passes on each tie rather than each cycle, so it
+cannot settle against the phase either. A reserved candidate ignores the direction and the lag hold, because its PRE was already
 granted, but not the cap or the ACT limit.
 
 The protection masks the bank's PRE flags and the idle timer's precharge flag. It yields in forced write mode,
@@ -325,7 +337,7 @@ window-end pulse that applies staged configuration in the register file. The ord
   together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
   ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
   ``wq_sched_force_write`` is high, every write. The drain unit's ``write_lag_exempt_o`` frees every write in the
-  same way while an urgent read waits on a batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one
+  same way while an urgent read waits on a batch that has not yet sent its minimum. It is a flop, so it acts one
   cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
   the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual

@@ -24,6 +24,15 @@ module qdc_sched_drain_formal
   logic write_mode;
   logic write_hold;
   logic write_lag_exempt;
+  logic offer_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_phase_q <= 1'b0;
+    end else begin
+      offer_phase_q <= !offer_phase_q;
+    end
+  end
 
   qdc_sched_drain u_dut (
       .clk_i                    (clk_i),
@@ -42,6 +51,7 @@ module qdc_sched_drain_formal
       .wr_picked_i              (wr_picked_i),
       .rd_issued_i              (rd_issued_i),
       .wr_issued_i              (wr_issued_i),
+      .offer_phase_i            (offer_phase_q),
       .write_mode_o             (write_mode),
       .write_hold_o             (write_hold),
       .write_lag_exempt_o       (write_lag_exempt)
@@ -187,7 +197,8 @@ module qdc_sched_drain_formal
   // BATCH END
   // With every offered WR picked and issued, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3
   // cycles of a read starting to wait. WR candidates are held only while a pick is on its way
-  // from S1a to S2, so at least one WR is picked in every three cycles.
+  // from S1a to S2, or in the off phase once one more pick could end the batch, so at least
+  // one WR is picked in every three cycles.
   localparam int unsigned WAIT_W = QCOUNT_W + 1;
 
   logic [  WAIT_W-1:0] wait_cycles_q;
@@ -217,6 +228,28 @@ module qdc_sched_drain_formal
     end
   end
 
+  // BATCH MINIMUM
+  // A batch ends with no WR sent only when no write is left to pick, when a read waits at
+  // WM_LOW, or when the controller is disabled. The batch count holds only the pick in S3
+  // until a WR has issued, which carries the proof through induction.
+  logic write_mode_q;
+  logic sent_q;
+  logic empty_end_ok_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_mode_q   <= 1'b0;
+      sent_q         <= 1'b0;
+      empty_end_ok_q <= 1'b0;
+    end else begin
+      write_mode_q   <= write_mode;
+      sent_q         <= write_mode && (sent_q || wr_issued_i);
+      empty_end_ok_q <= !enable_i || !(write_pending_s1a_i || fill_pending_s1a_i)
+          || (read_pending_s1a_i && !wq_sched_force_write_i
+              && wq_sched_progress_count_i <= wm_low_i);
+    end
+  end
+
   // PROPERTIES
   always_ff @(posedge clk_i) begin
     if (checking) begin
@@ -228,6 +261,10 @@ module qdc_sched_drain_formal
                                        || waited_wrs_q <= COUNT_W'(batch_limit));
       drain_batch_ends : assert (!read_waits || sched_wm_written
                                  || 32'(wait_cycles_q) <= 3 * 32'(batch_limit) + 3);
+      drain_sent_count : assert (!write_mode || sent_q
+                                 || u_dut.batch_count_q <= QCOUNT_W'(wr_in_s3_q));
+      drain_batch_sends_wr : assert (!(write_mode_q && !write_mode) || sent_q || empty_end_ok_q);
+      drain_forced_not_held : assert (!(write_mode && wq_sched_force_write_i && write_hold));
     end
   end
 
