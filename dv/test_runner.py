@@ -176,8 +176,16 @@ TESTS = {
     ],
     "test_liveness": [
         "test_liveness_hit_cap_one",
+        "test_liveness_hit_cap_three",
         "test_liveness_writes_beside_urgent_reader",
+        "test_liveness_forced_batch_urgent_read",
         "test_liveness_auto_precharge_last_read",
+    ],
+    "test_limits": [
+        "test_limits_zero_ceiling_refused",
+        "test_limits_zero_act_limit_refused",
+        "test_limits_capped_partial_write_forwarded",
+        "test_limits_capped_row_miss_completes",
     ],
 }
 
