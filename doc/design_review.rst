@@ -72,12 +72,14 @@ DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split
                                                                                                                              synth``) S1a has +1,191 ps at depth 39 and
                                                                                                                              S1b +525 ps at depth 49, the design's worst
                                                                                                                              path.
-DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
-       isolation tail fails.                                            without a read of an urgent partition go first. The  and ``test_isolation_all_bank_refresh``; the
-                                                                        writes of a batch that an urgent read waits on are   same-bank figure meets the target with 82
-                                                                        outside the lag hold until the batch has sent        cycles against 83.5, and was 113 before the
-                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes lag-hold exemption (README). The exemption
-                                                                        took up to 124 cycles for their 8 WRs.               has no directed test.
+DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``,
+       isolation tail fails.                                            without a read of an urgent partition go first. The  ``test_isolation_all_bank_refresh``, and
+                                                                        writes of a batch that an urgent read waits on are   the three priority-reader isolation tests.
+                                                                        outside the lag hold until the batch has sent        Both all-bank tests and the same-bank
+                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes priority-reader test miss the target
+                                                                        took up to 124 cycles for their 8 WRs. An urgent     (README known issues). The lag-hold
+                                                                        read takes its PRE and ACT during a write batch, so  exemption has no directed test.
+                                                                        its row miss overlaps the batch.
 DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            unit: the DR-13 case of
        RAM's event queue.                                                                                                    ``dv/unit/tracker``; top:
                                                                                                                              ``test_act_burst_after_refresh``
