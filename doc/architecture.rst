@@ -206,6 +206,12 @@ wait on rows opened for reads from waiting for the grants to lapse. A write's gr
 so a read never waits through a read phase for a write's row. A read's grants survive a write batch, which is the
 case the protection was built for.
 
+The bank unit gives urgent reads a PRE flag of their own (``bank_pre_ok_urgent_read``), in which a row protected
+for a read of a partition that is not urgent does not count. Such a read's RD goes only when its partition comes
+first in the column pick, so under saturating traffic the grant often ran to its lapse while the urgent read
+waited on the bank. The closed row's owner keeps its charges and asks for the bank again. In write mode the flag
+waits on the bank's queued write hits, and in read mode on urgent read hits alone, as the urgent PRE flag does.
+
 The timing checker holds 64 bank machines, two rank timers and the data-bus state. Each resource keeps a registered
 4-bit earliest-slot code per command type for the next cycle. S2 takes each pick's slot as the largest code of its
 resources, resolves the lanes in the order maintenance, column, row 1, row 2 over an 8-bit command-bus mask, applies

@@ -75,11 +75,13 @@ DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split
 DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``,
        isolation tail fails.                                            without a read of an urgent partition go first. The  ``test_isolation_all_bank_refresh``, and
                                                                         writes of a batch that an urgent read waits on are   the three priority-reader isolation tests.
-                                                                        outside the lag hold until the batch has sent        Both all-bank tests and the same-bank
-                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes priority-reader test miss the target
-                                                                        took up to 124 cycles for their 8 WRs. An urgent     (README known issues). The lag-hold
-                                                                        read takes its PRE and ACT during a write batch, so  exemption has no directed test.
-                                                                        its row miss overlaps the batch.
+                                                                        outside the lag hold until the batch has sent        Both all-bank tests miss the target
+                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes (README known issues). The lag-hold
+                                                                        took up to 124 cycles for their 8 WRs. An urgent     exemption has no directed test.
+                                                                        read takes its PRE and ACT during a write batch, so
+                                                                        its row miss overlaps the batch, and may close a
+                                                                        row protected for a read of a partition that is not
+                                                                        urgent.
 DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            unit: the DR-13 case of
        RAM's event queue.                                                                                                    ``dv/unit/tracker``; top:
                                                                                                                              ``test_act_burst_after_refresh``

@@ -481,7 +481,8 @@ A protection ends when the first of these occurs:
 
 A request's PRE may close a protected row in three cases, because nothing else could then drain the queues or
 serve the bank: while write mode is forced, while every request of the current direction that is not capped is a
-row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. The PREab, PREsb, REFab, REFsb,
+row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. A read of an urgent partition
+(see Partition accounting) may also close a row protected for a read of a partition that is not urgent. The PREab, PREsb, REFab, REFsb,
 RFMab and RFMsb of the maintenance lane never wait on a grant.
 
 Every grant therefore ends within 64 cycles of the command that started it, and a request waits on grants of other

@@ -202,12 +202,10 @@ INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_isolation_priority_reader_same_bank":
-        "in same-bank refresh mode the priority reader's p99 read latency is 90 cycles against a bound of 87.8",
     "test_isolation_priority_reader_all_bank":
-        "in all-bank refresh mode the priority reader's p99 read latency is 133 cycles against a bound of 94.8",
+        "in all-bank refresh mode the priority reader's p99 read latency is 141 cycles against a bound of 94.8",
     "test_isolation_all_bank_refresh":
-        "in all-bank refresh mode the 10% reader's p99 read latency is 133 cycles against a bound of 96.2",
+        "in all-bank refresh mode the 10% reader's p99 read latency is 127 cycles against a bound of 96.2",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -10,6 +10,7 @@ module qdc_sched_bank
     input  logic                           write_mode_i,
     input  logic            [NUM_PART-1:0] part_capped_i,
     input  logic            [NUM_PART-1:0] part_act_limited_i,
+    input  logic            [NUM_PART-1:0] part_urgent_i,
     input  logic            [RQ_DEPTH-1:0] rq_entry_valid_i,
     input  logic            [WQ_DEPTH-1:0] wq_entry_valid_i,
     input  logic                           protect_yield_i,
@@ -37,6 +38,7 @@ module qdc_sched_bank
     output logic            [NUM_BANK-1:0] bank_act_ok_o,
     output logic            [NUM_BANK-1:0] bank_pre_ok_o,
     output logic            [NUM_BANK-1:0] bank_pre_ok_urgent_o,
+    output logic            [NUM_BANK-1:0] bank_pre_ok_urgent_read_o,
     output logic            [NUM_BANK-1:0] rq_bank_reserved_act_ok_o,
     output logic            [NUM_BANK-1:0] wq_bank_reserved_act_ok_o,
     output logic                           reserved_act_ready_o,
@@ -388,6 +390,9 @@ module qdc_sched_bank
   // CANDIDATE FLAGS
   // A reserved bank takes only its owner's ACT. A request may close a protected row once the hit
   // streak has closed it to column commands, or when the scheduler has no other way to drain.
+  // An urgent read may also close a row protected for a read of a partition that is not urgent,
+  // because that read's RD waits on its partition's turn and often lets the grant lapse. In write
+  // mode the urgent read's PRE waits on the batch's write hits instead of on urgent read hits.
   logic [NUM_BANK-1:0] bank_act_open;
 
   always_comb begin
@@ -396,11 +401,13 @@ module qdc_sched_bank
       logic blocked;
       logic hit_elsewhere;
       logic protected_row;
+      logic read_row_other;
       open = tc_bank_state_i[b].open;
       blocked = ref_sched_block_i[b];
       hit_elsewhere = rq_bank_hit_multi_s1a_i[b] || wq_bank_hit_multi_s1a_i[b]
           || (rq_bank_hit_any_s1a_i[b] && wq_bank_hit_any_s1a_i[b]);
       protected_row = protect_q[b].valid && !protect_yield_i && !cap_reached[b];
+      read_row_other = !protect_q[b].write && !part_urgent_i[protect_q[b].part];
 
       bank_rd_ok_o[b] = open && tc_bank_state_i[b].rd_ok && !blocked && !col_mask[b]
           && !cap_col_block[b];
@@ -414,6 +421,10 @@ module qdc_sched_bank
           && (!bank_hit_live_s1a_i[b] || cap_reached[b]) && !protected_row;
       bank_pre_ok_urgent_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
           && (!bank_hit_urgent_s1a_i[b] || cap_reached[b]) && !protected_row;
+      bank_pre_ok_urgent_read_o[b] = open && tc_bank_state_i[b].pre_ok && !row_mask[b]
+          && (!(write_mode_i ? bank_hit_live_s1a_i[b] : bank_hit_urgent_s1a_i[b])
+              || cap_reached[b])
+          && (!protected_row || read_row_other);
       bank_ap_ok[b] = auto_precharge_i && !hit_elsewhere && !col_pick_dropped[b];
     end
   end

@@ -25,6 +25,7 @@ module qdc_sched_select
     input  logic             [NUM_BANK-1:0] bank_protected_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_i,
     input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_i,
+    input  logic             [NUM_BANK-1:0] bank_pre_ok_urgent_read_i,
     input  logic             [NUM_BANK-1:0] bank_hit_live_i,
     // Only the fields that name the last picks are read.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -133,7 +134,8 @@ module qdc_sched_select
     assign act_plain[j] = wants_row && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
         && !lag_held[j];
     assign pre_cand[j] = wants_row && !held[j] && !entry_i[j].hit
-        && ((urgent[j] && !row_early[j]) ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
+        && ((urgent[j] && !is_fill[j] && !WRITE_QUEUE) ? bank_pre_ok_urgent_read_i[bank]
+            : (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]))
         && !(lag_held[j] && !bank_hit_live_i[bank]);
     // The ACT of a granted row miss goes in either direction and is not lag-held. In a priority
     // cycle of the bank unit the plain candidates are put aside.

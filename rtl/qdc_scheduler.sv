@@ -136,6 +136,7 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] bank_act_ok;
   logic [NUM_BANK-1:0] bank_pre_ok;
   logic [NUM_BANK-1:0] bank_pre_ok_urgent;
+  logic [NUM_BANK-1:0] bank_pre_ok_urgent_read;
   logic                sched_col_ap;
   logic [NUM_BANK-1:0] bank_idle_s1a;
   logic [NUM_BANK-1:0] rq_bank_reserved_act_ok;
@@ -182,6 +183,7 @@ module qdc_scheduler
       .write_mode_i             (write_mode),
       .part_capped_i            (part_order_i.capped),
       .part_act_limited_i       (part_order_i.act_limited),
+      .part_urgent_i            (part_order_i.urgent),
       .rq_entry_valid_i         (rq_entry_valid),
       .wq_entry_valid_i         (wq_entry_valid),
       .protect_yield_i          (protect_yield),
@@ -206,6 +208,7 @@ module qdc_scheduler
       .bank_act_ok_o            (bank_act_ok),
       .bank_pre_ok_o            (bank_pre_ok),
       .bank_pre_ok_urgent_o     (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_o(bank_pre_ok_urgent_read),
       .rq_bank_reserved_act_ok_o(rq_bank_reserved_act_ok),
       .wq_bank_reserved_act_ok_o(wq_bank_reserved_act_ok),
       .reserved_act_ready_o     (reserved_act_ready),
@@ -270,6 +273,7 @@ module qdc_scheduler
       .bank_protected_i      (bank_protected),
       .bank_pre_ok_i         (bank_pre_ok),
       .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_i(bank_pre_ok_urgent_read),
       .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i      (sched_col_pick_q),
       .tc_issue_col_i        (tc_issue_i[LANE_COL]),
@@ -319,6 +323,7 @@ module qdc_scheduler
       .bank_protected_i      (bank_protected),
       .bank_pre_ok_i         (bank_pre_ok),
       .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_i(bank_pre_ok_urgent_read),
       .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i      (sched_col_pick_q),
       .tc_issue_col_i        (tc_issue_i[LANE_COL]),

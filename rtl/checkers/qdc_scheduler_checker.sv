@@ -8,7 +8,7 @@ module qdc_scheduler_checker
     input logic                            rst_ni,
     input logic                            pick_enable_i,
     input logic                            write_mode_i,
-    // Only the capped and ACT-limited bits of the order are checked.
+    // Only the capped, ACT-limited and urgent bits of the order are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input qdc_part_order_t                 part_order_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -522,6 +522,7 @@ module qdc_scheduler_checker
         protect_valid_history_q <= {protect_valid_history_q[1:0], protect_valid};
         protect_may_close_history_q <= {
           protect_may_close_history_q[1:0], protect_yield_i || cap_reached_i[b]
+              || (!protect[b].write && !part_order_i.urgent[protect[b].part])
         };
         cap_reached_history_q <= {cap_reached_history_q[1:0], cap_reached_i[b]};
       end
