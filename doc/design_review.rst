@@ -150,8 +150,8 @@ RV-9   After a reset of either side, the APB side links up on  high     The APB 
        access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
        write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
                                                                         after its own reset.
-RV-10  No RD or WR issues for thousands of cycles at HIT_CAP 1 high     The write hold, the last pick of a hit streak and    top: ``test_liveness_hit_cap_one``
-       under random traffic. With one WR left in the batch,             the reserved-ACT priority take their alternate
+RV-10  No RD or WR issues for thousands of cycles at HIT_CAP 1 high     The write hold, the last pick of a hit streak and    top: ``test_liveness_hit_cap_one``,
+       under random traffic. With one WR left in the batch,             the reserved-ACT priority take their alternate       ``test_liveness_hit_cap_three``
        the write hold and a bank's last hit-streak pick are             cycles from one shared phase flop. The two ranks'
        each offered every other cycle, each from its own flop,          ACT turn passes on each tie instead of each cycle.
        and settle in opposite cycles, so the write hit is
@@ -162,10 +162,10 @@ RV-11  A RD carries auto-precharge while another read of its   medium   The bank
        the dropped pick as if it issued, and a second ACT
        follows.
 RV-12  A batch entered by force or after 2 x WM_HIGH RDs has   high     Every batch sends one WR, and a batch entered at     top:
-       no minimum. While an urgent read waits it holds every            WM_HIGH or after the long read phase MIN_WR_BATCH    ``test_liveness_writes_beside_urgent_reader``;
-       WR and ends in its first cycle, so writes below WM_HIGH          WRs, before an urgent read ends it or holds its WRs. ``make formal``: ``drain_batch_sends_wr``;
-       never drain and forced write mode turns over every               A forced batch does not yield to urgent reads.       drain checker ``a_batch_sends_wr``
-       cycle with no WR. MIN_WR_BATCH 0 does the same for
+       no minimum. While an urgent read waits it holds every            WM_HIGH or after the long read phase MIN_WR_BATCH    ``test_liveness_writes_beside_urgent_reader``,
+       WR and ends in its first cycle, so writes below WM_HIGH          WRs, before an urgent read ends it or holds its WRs. ``test_liveness_forced_batch_urgent_read``;
+       never drain and forced write mode turns over every               A forced batch does not yield to urgent reads.       ``make formal``: ``drain_batch_sends_wr``;
+       cycle with no WR. MIN_WR_BATCH 0 does the same for                                                                    drain checker ``a_batch_sends_wr``
        every batch.
 ====== ======================================================= ======== ==================================================== ==========================================
 
