@@ -149,10 +149,20 @@ mode starts at WM_HIGH counted over entries that can make progress, when no read
 queue forces it. While reads wait, WM_HIGH starts a batch only after a read phase of WM_HIGH - WM_LOW RDs, which
 keeps a saturating write stream from taking every turn. Writes left below WM_HIGH get a batch after a read phase of
 2 x WM_HIGH RDs, and that batch runs past WM_LOW, so a saturating read stream cannot hold them for good. A batch
-ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. A batch entered at
-WM_HIGH sends at least MIN_WR_BATCH WRs before an urgent read can end it. Until it has, its writes are outside the
-lag hold. Otherwise a batch whose writes belong mostly to held partitions waits for the hold to lift, and the urgent
-read waits with it.
+ends at WM_LOW or after WM_HIGH - WM_LOW WRs while reads wait, and when no write can be picked. An urgent read ends
+a batch only once the batch has sent its minimum (``batch_min``). The minimum is MIN_WR_BATCH WRs for a batch
+entered at WM_HIGH or after the long read phase, and one WR for any other batch, or when MIN_WR_BATCH is 0. Until
+then the urgent read does not hold the batch's WRs either, and the writes are outside the lag hold. Otherwise a batch
+whose writes belong mostly to held partitions waits for the hold to lift, and the urgent read waits with it. A
+forced batch does not yield to an urgent read at all. It runs until the WR that the waiting read needs has been
+sent and the write queue drops ``wq_sched_force_write``, because a forced batch that ended earlier would start
+again in the next cycle and send nothing.
+
+In write mode the read queue still offers the PRE and ACT candidates of urgent partitions (``row_early`` in
+``qdc_sched_select``), so an urgent read's row miss overlaps the batch and its RD can follow the write-to-read
+turnaround. Such a PRE takes the write-mode rule, which waits on the bank's queued write hits, rather than the urgent
+rule, which would let it close a row that the batch still needs and so lengthen the batch the read waits on. The
+ACT protects the read's row like any other, so the batch's writes cannot close it before its RD.
 
 Up to two picks are on their way between S1b and ``tc_issue``, so the hit streak and the batch count are kept in
 picks rather than issued commands:
@@ -160,11 +170,18 @@ picks rather than issued commands:
 - A pick counts from the cycle it reaches S2. S1a cannot see the pick that S1b makes in the same cycle, so when one
   pick is left, a bank's column candidates, or the write queue's WR candidates, are offered only every other cycle.
   The last pick is never doubled, at the cost of at most one idle cycle.
+- Every rule of this kind takes its cycles from one free-running flop, ``offer_phase_q`` in ``qdc_scheduler``.
+  With a flop of its own per rule, the write hold and a bank's last hit-streak pick could settle in opposite cycles,
+  and the bank's write hit would never be picked. The drain unit treats an off-phase cycle as one with a pick on its
+  way, and the bank unit blocks a bank with one pick left in that cycle.
 - The batch count takes back a pick that S2 dropped once its issue slot shows empty. The hit streak keeps it, which
   can end a streak one column command early.
 - The auto-precharge bit of a column pick is set in S2, from row-hit summaries taken in the cycle of the pick with
   the two picks before it masked. A second hit on the bank then means a request that still needs its command. The
-  bit passes a 64-to-1 multiplexer after the S1b flops, and S1a masks the bank from the same signal.
+  pick just before it was masked whether or not S2 issued it, so a bank whose pick of the cycle before shows no
+  issue on ``tc_issue`` gets no auto-precharge. The bit passes a 64-to-1 multiplexer after the S1b flops, and S1a
+  masks the bank from the same signal. The dropped-pick term is an AND of a flop and the column lane's bank decode
+  beside the hit-summary terms, and it adds one gate level to that path.
 
 The scheduler keeps its own copy of the write queue's lock bits, set by a WR pick and cleared when the entry leaves
 the scheduler's view. A locked entry counts as neither capped nor ACT-limited in S1a, so a WR that S2 dropped just
@@ -179,15 +196,17 @@ registered inputs, and neither the cap nor the ACT limit is among them. A reques
 entry's valid bit, read by a 64-to-1 multiplexer per bank and queue, and the ages step on a shared 16-cycle tick, so a
 grant lapses 48 to 64 cycles after it was set.
 
-S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues from
-the next state of the reservations and registers them, and a second pair of masks that adds the protections, and
-passes three bank vectors: ACT-ready and not reserved, ACT-ready and reserved for a read, and ACT-ready and reserved
-for a write. An entry is a reserved ACT candidate when its owner bit is set and its bank is ACT-ready and reserved for
-its queue. A bank whose reserved ACT is ready takes priority in every other cycle: in that cycle S1a drops every plain
-ACT candidate, so the reserved ones reach S1b alone. S1a cannot see the pick that S1b makes in the same cycle, and
-alternating keeps the cycle after a reserved pick for the other ACTs instead of offering the picked bank twice. This
-costs S1a one gate level and leaves S1b as it was. A reserved candidate ignores the direction and the lag hold,
-because its PRE was already granted, and it ignores the cap and the ACT limit as well.
+S1a never compares an entry index with a bank's owner. The bank unit builds per-entry owner masks for both queues
+from the next state of the reservations and registers them, and a second pair of masks that adds the protections,
+and passes three bank vectors: ACT-ready and not reserved, ACT-ready and reserved for a read, and ACT-ready and
+reserved for a write. An entry is a reserved ACT candidate when its owner bit is set and its bank is ACT-ready and
+reserved for its queue. While a reserved ACT is ready, the reserved candidates take priority in the cycles of
+``offer_phase_q``. In those cycles S1a drops every plain ACT candidate, so the reserved ones reach S1b alone, and the
+other cycles are left to the plain ACTs. A phase per bank would let two reserved banks cover both cycles between
+them. This costs S1a one gate level and leaves S1b as it was. The two ranks' ACTs take turns on ties, and the turn
+passes on each tie rather than each cycle, so it cannot settle against the phase either. A reserved candidate ignores
+the direction and the lag hold, because its PRE was already granted, and it ignores the cap and the ACT limit as
+well.
 
 The protection masks the bank's PRE flags and the idle timer's precharge flag. It yields in forced write mode,
 once the hit streak reaches HIT_CAP, and when S1a found in the cycle before that every request of the current
@@ -195,6 +214,12 @@ direction that is not capped is a row miss on a protected bank. That last test k
 wait on rows opened for reads from waiting for the grants to lapse. A write's grants end when read mode starts,
 so a read never waits through a read phase for a write's row. A read's grants survive a write batch, which is the
 case the protection was built for.
+
+The bank unit gives urgent reads a PRE flag of their own (``bank_pre_ok_urgent_read``), in which a row protected
+for a read of a partition that is not urgent does not count. Such a read's RD goes only when its partition comes
+first in the column pick, so under saturating traffic the grant often ran to its lapse while the urgent read
+waited on the bank. The closed row's owner keeps its charges and asks for the bank again. In write mode the flag
+waits on the bank's queued write hits, and in read mode on urgent read hits alone, as the urgent PRE flag does.
 
 The timing checker holds 64 bank machines, two rank timers and the data-bus state. Each resource keeps a registered
 4-bit earliest-slot code per command type for the next cycle. S2 takes each pick's slot as the largest code of its
@@ -328,7 +353,7 @@ window-end pulse that applies staged configuration in the register file. The ord
   together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
   ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
   ``wq_sched_force_write`` is high, every write. The drain unit's ``write_lag_exempt_o`` frees every write in the
-  same way while an urgent read waits on a batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one
+  same way while an urgent read waits on a batch that has not yet sent its minimum. It is a flop, so it acts one
   cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
   the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual

@@ -72,12 +72,16 @@ DR-11  The S1 pick with partition order is about 36 levels.    high     S1 split
                                                                                                                              synth``) S1a has +1,191 ps at depth 39 and
                                                                                                                              S1b +525 ps at depth 49, the design's worst
                                                                                                                              path.
-DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``
-       isolation tail fails.                                            without a read of an urgent partition go first. The  and ``test_isolation_all_bank_refresh``; the
-                                                                        writes of a batch that an urgent read waits on are   same-bank figure meets the target with 82
-                                                                        outside the lag hold until the batch has sent        cycles against 83.5, and was 113 before the
-                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes lag-hold exemption (README). The exemption
-                                                                        took up to 124 cycles for their 8 WRs.               has no directed test.
+DR-12  All-bank refresh closes a rank about 101 cycles, so the high     Same-bank refresh mode. Among urgent sets, those     top: ``test_isolation_same_bank_refresh``,
+       isolation tail fails.                                            without a read of an urgent partition go first. The  ``test_isolation_all_bank_refresh``, and
+                                                                        writes of a batch that an urgent read waits on are   the three priority-reader isolation tests.
+                                                                        outside the lag hold until the batch has sent        Both all-bank tests miss the target
+                                                                        MIN_WR_BATCH WRs, because batches of lag-held writes (README known issues). The lag-hold
+                                                                        took up to 124 cycles for their 8 WRs. An urgent     exemption has no directed test.
+                                                                        read takes its PRE and ACT during a write batch, so
+                                                                        its row miss overlaps the batch, and may close a
+                                                                        row protected for a read of a partition that is not
+                                                                        urgent.
 DR-13  Two ACTs a cycle on two ranks overflow one tracker      high     One tracker RAM per rank, no event queue.            unit: the DR-13 case of
        RAM's event queue.                                                                                                    ``dv/unit/tracker``; top:
                                                                                                                              ``test_act_burst_after_refresh``
@@ -150,6 +154,23 @@ RV-9   After a reset of either side, the APB side links up on  high     The APB 
        access's acknowledge without its own access (a lost              phase, a transfer is aborted only on a core reset,   top: ``test_core_reset_mid_traffic``,
        write) or is performed twice.                                    and each side reads the other through a valid bit    ``test_apb_reset_mid_traffic``
                                                                         after its own reset.
+RV-10  No RD or WR issues for thousands of cycles at HIT_CAP 1 high     The write hold, the last pick of a hit streak and    top: ``test_liveness_hit_cap_one``,
+       under random traffic. With one WR left in the batch,             the reserved-ACT priority take their alternate       ``test_liveness_hit_cap_three``
+       the write hold and a bank's last hit-streak pick are             cycles from one shared phase flop. The two ranks'
+       each offered every other cycle, each from its own flop,          ACT turn passes on each tie instead of each cycle.
+       and settle in opposite cycles, so the write hit is
+       never picked.
+RV-11  A RD carries auto-precharge while another read of its   medium   The bank unit withholds auto-precharge from a bank   top:
+       row is queued, when the pick of the cycle before it to           whose pick of the cycle before shows no issue on the ``test_liveness_auto_precharge_last_read``
+       that row was dropped in S2. The row summary had masked           column lane.
+       the dropped pick as if it issued, and a second ACT
+       follows.
+RV-12  A batch entered by force or after 2 x WM_HIGH RDs has   high     Every batch sends one WR, and a batch entered at     top:
+       no minimum. While an urgent read waits it holds every            WM_HIGH or after the long read phase MIN_WR_BATCH    ``test_liveness_writes_beside_urgent_reader``,
+       WR and ends in its first cycle, so writes below WM_HIGH          WRs, before an urgent read ends it or holds its WRs. ``test_liveness_forced_batch_urgent_read``;
+       never drain and forced write mode turns over every               A forced batch does not yield to urgent reads.       ``make formal``: ``drain_batch_sends_wr``;
+       cycle with no WR. MIN_WR_BATCH 0 does the same for                                                                    drain checker ``a_batch_sends_wr``
+       every batch.
 RV-13  A read waits without bound on another partition's       high     An entry that a read of another partition is         top:
        partial write. The writer is capped or ACT-limited, so           forwarded from is marked at the lookup. Its fill is  ``test_limits_capped_partial_write_forwarded``;
        its entry requests no fill and the read queue withdraws          requested and kept whatever the writer's cap or ACT  queue:

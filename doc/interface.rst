@@ -450,8 +450,16 @@ are visible at the slot interface, and tests may rely on them.
   saturating write stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once
   2 x WM_HIGH RDs have gone since then, so they never wait for good behind a saturating read stream.
 - While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch started after 2 x WM_HIGH RDs
-  does not end at WM_LOW. A batch also ends when no write can be picked, or, once MIN_WR_BATCH WRs have gone, when
-  a read of an urgent partition waits.
+  does not end at WM_LOW. A batch also ends when no write can be picked, or when a read of an urgent partition
+  waits once the batch has sent its minimum.
+- The minimum is MIN_WR_BATCH WRs for a batch started at WM_HIGH or after 2 x WM_HIGH RDs, and one WR for any other
+  batch or when MIN_WR_BATCH is 0. A waiting read of an urgent partition neither ends a batch nor holds back its
+  WRs before the minimum has gone.
+- While a read waits on a write entry whose older entry of the same line has not yet sent its WR, the batch does
+  not end for an urgent read, so it sends the WR that the read needs.
+- During a write batch the reads of urgent partitions still take their PREs and ACTs, so that such a read's row is
+  open when the batch ends. Such a PRE waits while write hits to the bank's open row are queued, as a write's PRE
+  does.
 - A write whose WR was chosen before its partition was capped still gets that WR, even if it could not issue at
   once. A read that waits on the write's line therefore never waits for the end of the window.
 
@@ -492,7 +500,8 @@ the owner's ACT and column command then still issue and are charged, so a row mi
 
 A request's PRE may close a protected row in three cases, because nothing else could then drain the queues or
 serve the bank: while write mode is forced, while every request of the current direction that is not capped is a
-row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. The PREab, PREsb, REFab, REFsb,
+row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. A read of an urgent partition
+(see Partition accounting) may also close a row protected for a read of a partition that is not urgent. The PREab, PREsb, REFab, REFsb,
 RFMab and RFMsb of the maintenance lane never wait on a grant.
 
 Every grant therefore ends within 64 cycles of the command that started it, and a request waits on grants of other
@@ -551,8 +560,8 @@ issue. These never wait on the hold:
 - the ACT of a request whose PRE has issued, while the bank is reserved for it (see Row misses),
 - every write while write mode is forced because a read waits on a write entry whose older entry of the same line
   has not yet sent its WR,
-- every write while a read of an urgent partition waits on a batch that started at WM_HIGH and has not yet sent
-  MIN_WR_BATCH WRs,
+- every write while a read of an urgent partition waits on a batch that has not yet sent its minimum (see
+  Scheduling),
 - the scrub read and the scrub write-back,
 - commands on the maintenance lane and idle-timeout precharges.
 

@@ -217,11 +217,9 @@ KNOWN_ISSUES = {
         "the same with reads only and every request of the weight-4 partition a row miss gives about 0.32, 0.34, "
         "0.23 and 0.11",
     "test_fairness_weights_6_2_2_2": "weights 6:2:2:2 with equal reserves give the weight-6 partition about 0.42",
-    "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 136 cycles against 96.2",
-    "test_isolation_priority_reader_same_bank":
-        "with every reserve 0 and same-bank refresh the 10% reader's p99 latency is 105 cycles against 87.8",
+    "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 127 cycles against 96.2",
     "test_isolation_priority_reader_all_bank":
-        "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 149 cycles against 94.8",
+        "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -80,6 +80,20 @@ module qdc_scheduler
     end
   end
 
+  // OFFER PHASE
+  // Rules that offer a candidate only in every other cycle all take their cycles from this flop,
+  // because two such rules with phases of their own can settle in opposite cycles and block
+  // the candidate for good.
+  logic offer_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_phase_q <= 1'b0;
+    end else begin
+      offer_phase_q <= !offer_phase_q;
+    end
+  end
+
   // DIRECTION
   logic write_mode;
   logic write_hold;
@@ -110,6 +124,7 @@ module qdc_scheduler
       .wr_picked_i              (sched_col_pick_q.valid && sched_col_pick_q.write),
       .rd_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_RD),
       .wr_issued_i              (tc_issue_i[LANE_COL].valid && tc_issue_i[LANE_COL].cmd == CMD_WR),
+      .offer_phase_i            (offer_phase_q),
       .write_mode_o             (write_mode),
       .write_hold_o             (write_hold),
       .write_lag_exempt_o       (write_lag_exempt)
@@ -123,6 +138,7 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] bank_act_ok;
   logic [NUM_BANK-1:0] bank_pre_ok;
   logic [NUM_BANK-1:0] bank_pre_ok_urgent;
+  logic [NUM_BANK-1:0] bank_pre_ok_urgent_read;
   logic                sched_col_ap;
   logic [NUM_BANK-1:0] bank_idle_s1a;
   logic [NUM_BANK-1:0] rq_bank_reserved_act_ok;
@@ -169,12 +185,14 @@ module qdc_scheduler
       .clk_i                    (clk_i),
       .rst_ni                   (rst_ni),
       .write_mode_i             (write_mode),
+      .part_urgent_i            (part_order_i.urgent),
       .rq_entry_valid_i         (rq_entry_valid),
       .wq_entry_valid_i         (wq_entry_valid),
       .protect_yield_i          (protect_yield),
       .hit_cap_i                (cfg_i.sched.hit_cap),
       .idle_timeout_i           (cfg_i.sched.idle_timeout),
       .auto_precharge_i         (cfg_i.sched.auto_precharge),
+      .offer_phase_i            (offer_phase_q),
       .tc_bank_state_i          (tc_bank_state_i),
       .tc_issue_i               (tc_issue_i),
       .ref_sched_block_i        (ref_sched_block_i),
@@ -192,6 +210,7 @@ module qdc_scheduler
       .bank_act_ok_o            (bank_act_ok),
       .bank_pre_ok_o            (bank_pre_ok),
       .bank_pre_ok_urgent_o     (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_o(bank_pre_ok_urgent_read),
       .rq_bank_reserved_act_ok_o(rq_bank_reserved_act_ok),
       .wq_bank_reserved_act_ok_o(wq_bank_reserved_act_ok),
       .reserved_act_ready_o     (reserved_act_ready),
@@ -268,6 +287,7 @@ module qdc_scheduler
       .bank_protected_i      (bank_protected),
       .bank_pre_ok_i         (bank_pre_ok),
       .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_i(bank_pre_ok_urgent_read),
       .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i      (sched_col_pick_q),
       .tc_issue_col_i        (tc_issue_i[LANE_COL]),
@@ -317,6 +337,7 @@ module qdc_scheduler
       .bank_protected_i      (bank_protected),
       .bank_pre_ok_i         (bank_pre_ok),
       .bank_pre_ok_urgent_i  (bank_pre_ok_urgent),
+      .bank_pre_ok_urgent_read_i(bank_pre_ok_urgent_read),
       .bank_hit_live_i       (rq_bank_hit_live_s1a | wq_bank_hit_live_s1a),
       .sched_col_pick_i      (sched_col_pick_q),
       .tc_issue_col_i        (tc_issue_i[LANE_COL]),
@@ -587,9 +608,11 @@ module qdc_scheduler
   end
 
   // ACTIVATE RANK ORDER
-  // Ranks whose best ACTs come from one partition take turns.
+  // Ranks whose best ACTs come from one partition take turns. The turn passes on each such tie
+  // rather than every cycle, so a tie that comes only in alternate cycles still alternates.
   qdc_row_pick_t act_pick    [NUM_RANK];
   logic          rank_turn_q;
+  logic          rank_tie;
   logic          rank0_ahead;
   logic          rank0_first;
   qdc_row_pick_t act_best;
@@ -607,7 +630,8 @@ module qdc_scheduler
         rank0_ahead |= act_first[0][q] && act_first[1][p] && part_ahead_s1a_q[q][p];
       end
     end
-    if (|(act_first[0] & act_first[1])) begin
+    rank_tie = |(act_first[0] & act_first[1]);
+    if (rank_tie) begin
       rank0_ahead = !rank_turn_q;
     end
 
@@ -619,7 +643,7 @@ module qdc_scheduler
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rank_turn_q <= 1'b0;
-    end else begin
+    end else if (rank_tie && pick_enable) begin
       rank_turn_q <= !rank_turn_q;
     end
   end
