@@ -71,8 +71,8 @@ module qdc_part_acct_formal
   end
 
   // VIRTUAL-TIME WINDOW
-  // Every virtual time lies within VT_SPAN above the Vmin of the cycle before, so all of them
-  // lie within half the range above the smallest, which the partition-order proof takes.
+  // Every virtual time lies within VT_SPAN of the Vmin of the cycle before, so all of them lie
+  // within half the range above the smallest, which the partition-order proof takes.
   logic [VT_W-1:0] vmin_q;
   logic            window_ok;
 
@@ -87,7 +87,7 @@ module qdc_part_acct_formal
   always_comb begin
     window_ok = 1'b1;
     for (int p = 0; p < NUM_PART; p++) begin
-      window_ok &= u_dut.vt_q[p] - vmin_q <= VT_SPAN;
+      window_ok &= u_dut.vt_q[p] - vmin_q + VT_SPAN <= (VT_SPAN << 1);
     end
   end
 

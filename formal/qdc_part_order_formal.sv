@@ -16,6 +16,7 @@ module qdc_part_order_formal
   logic [NUM_PART-1:0]             urgent_order;
   logic [    VT_W-1:0]             vmin;
   logic [NUM_PART-1:0]             lag_held;
+  logic [NUM_PART-1:0]             lag_stopped;
   logic [NUM_PART-1:0]             lag_contending;
 
   qdc_part_order #(
@@ -31,6 +32,7 @@ module qdc_part_order_formal
       .urgent_o        (urgent_order),
       .vmin_o          (vmin),
       .lag_held_o      (lag_held),
+      .lag_stopped_o   (lag_stopped),
       .lag_contending_o(lag_contending)
   );
 
@@ -64,6 +66,7 @@ module qdc_part_order_formal
   always_ff @(posedge clk_i) begin
     if (checking) begin
       lag_hold_leaves_one : assert (lag_contending == '0 || (lag_contending & ~lag_held) != '0);
+      lag_stop_within_hold : assert ((lag_stopped & ~lag_held) == '0);
     end
   end
 

@@ -351,6 +351,22 @@ module qdc_part_acct
     assign below = vt_offset[VT_W-1];
     assign above = !below && (vt_offset > VT_SPAN);
 
+    // A backlogged partition that may take row commands is raised only to 2 x LAG below Vmin.
+    // It then keeps its place through a short spell outside the contending set, such as a
+    // refresh of its banks, because the others may be up to 2 x LAG ahead of it.
+    logic [VT_W-1:0] floor_gap;
+    logic [VT_W-1:0] vmin_floor;
+    logic [VT_W-1:0] floor_offset;
+    logic            keeps_place;
+    logic            below_floor;
+
+    assign floor_gap = (30'({acct_q.lag, 13'h0000}) > 30'(VT_SPAN)) ? VT_SPAN
+        : VT_W'({acct_q.lag, 13'h0000});
+    assign vmin_floor = vmin - floor_gap;
+    assign floor_offset = partial_sum + partial_carry + floor_gap;
+    assign below_floor = floor_offset[VT_W-1];
+    assign keeps_place = backlogged_q[p] && !capped_q[p] && !act_limited_q[p];
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         charge_q[p]     <= '0;
@@ -361,8 +377,8 @@ module qdc_part_acct
         charge_q[p]     <= charge[p];
         inv_weight_q[p] <= inv_weight(part_cfg_i[p].weight);
         increment_q[p]  <= charge_q[p] * inv_weight_q[p];
-        if (below) begin
-          vt_q[p] <= vmin;
+        if (keeps_place ? below_floor : below) begin
+          vt_q[p] <= keeps_place ? vmin_floor : vmin;
         end else if (above) begin
           vt_q[p] <= vmin_top;
         end else begin
@@ -384,6 +400,7 @@ module qdc_part_acct
   logic [NUM_PART-1:0][PART_W-1:0] order;
   logic [NUM_PART-1:0]             urgent_order;
   logic [NUM_PART-1:0]             lag_held;
+  logic [NUM_PART-1:0]             lag_stopped;
   // Read by the bound checker only.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_PART-1:0]             lag_contending;
@@ -402,6 +419,7 @@ module qdc_part_acct
       .urgent_o        (urgent_order),
       .vmin_o          (vmin),
       .lag_held_o      (lag_held),
+      .lag_stopped_o   (lag_stopped),
       .lag_contending_o(lag_contending)
   );
 
@@ -410,7 +428,8 @@ module qdc_part_acct
           urgent: urgent_order,
           capped: capped_q,
           act_limited: act_limited_q,
-          lag_held: lag_held
+          lag_held: lag_held,
+          lag_stopped: lag_stopped
       };
 
 endmodule

@@ -14,11 +14,12 @@ module qdc_part_order
     output logic [NUM_PART-1:0] urgent_o,  // the urgent bits the order was built from
     output logic [VT_W-1:0] vmin_o,
     output logic [NUM_PART-1:0] lag_held_o,
+    output logic [NUM_PART-1:0] lag_stopped_o,
     output logic [NUM_PART-1:0] lag_contending_o  // the set lag_held_o was built from
 );
 
   localparam int unsigned COUNT_W = PART_W + 1;
-  localparam int unsigned LAG_W = (VT_W > 28) ? VT_W : 28;
+  localparam int unsigned LAG_W = (VT_W > 29) ? VT_W : 29;
 
   function automatic logic [NUM_PART-1:0][NUM_PART-1:0] number_order();
     logic [NUM_PART-1:0][NUM_PART-1:0] first;
@@ -153,11 +154,15 @@ module qdc_part_order
   logic [NUM_PART-1:0] lag_onehot_q;
   logic [NUM_PART-1:0] lag_contending_q;
   logic [   LAG_W-1:0] lag_limit;
+  logic [   LAG_W-1:0] stop_limit;  // 2 x LAG
   logic [NUM_PART-1:0] lag_held;
+  logic [NUM_PART-1:0] lag_stopped;
   logic [NUM_PART-1:0] lag_held_q;
+  logic [NUM_PART-1:0] lag_stopped_q;
   logic [NUM_PART-1:0] lag_contending_out_q;
 
-  assign lag_limit = LAG_W'({lag_i, 12'h000});
+  assign lag_limit  = LAG_W'({lag_i, 12'h000});
+  assign stop_limit = LAG_W'({lag_i, 13'h0000});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,20 +180,24 @@ module qdc_part_order
       offset = vt_q[p] - vmin_q;
       lag_held[p] = (lag_i != '0) && (|lag_contending_q) && !urgent_q[p] && !lag_onehot_q[p]
           && !offset[VT_W-1] && (LAG_W'(offset) > lag_limit);
+      lag_stopped[p] = lag_held[p] && (LAG_W'(offset) > stop_limit);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lag_held_q           <= '0;
+      lag_stopped_q        <= '0;
       lag_contending_out_q <= '0;
     end else begin
       lag_held_q           <= lag_held;
+      lag_stopped_q        <= lag_stopped;
       lag_contending_out_q <= lag_contending_q;
     end
   end
 
   assign lag_held_o       = lag_held_q;
+  assign lag_stopped_o    = lag_stopped_q;
   assign lag_contending_o = lag_contending_out_q;
 
 endmodule

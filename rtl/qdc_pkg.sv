@@ -367,7 +367,8 @@ package qdc_pkg;
     logic [NUM_PART-1:0]             urgent;
     logic [NUM_PART-1:0]             capped;
     logic [NUM_PART-1:0]             act_limited;
-    logic [NUM_PART-1:0]             lag_held;  // no ACT or PRE for host requests
+    logic [NUM_PART-1:0]             lag_held;  // ACT and PRE only on otherwise idle row lanes
+    logic [NUM_PART-1:0]             lag_stopped;  // no ACT or PRE for host requests
   } qdc_part_order_t;
 
   // REGISTER OFFSETS (BYTES)

@@ -227,7 +227,7 @@ module qdc_part_acct_checker
 
     a_vt_within_span :
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
-        !offset[VT_W-1] && (offset <= VT_SPAN));
+        offset + VT_SPAN <= (VT_SPAN << 1));
   end
 
   // LAG HOLD
@@ -269,6 +269,10 @@ module qdc_part_acct_checker
     assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
         order.lag_held[p] |-> (lag_q != '0) && !offset[VT_W-1]
             && (64'(offset) > (64'(lag_q) << 12)));
+
+    a_lag_stopped_ahead :
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
+        order.lag_stopped[p] |-> order.lag_held[p] && (64'(offset) > (64'(lag_q) << 13)));
   end
 
   // COVERAGE
@@ -276,6 +280,7 @@ module qdc_part_acct_checker
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.capped);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.act_limited);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.lag_held);
+  cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on) |order.lag_stopped);
   cover property (@(posedge clk_i) disable iff (!rst_ni || !checks_on)
       running_q && acct_regs_window_end_o);
 
