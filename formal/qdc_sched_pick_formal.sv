@@ -92,6 +92,7 @@ module qdc_sched_pick_formal
       .part_act_limited_i  (part_act_limited_i),
       .part_urgent_i       (part_urgent_i),
       .part_lag_held_i     (part_lag_held_i),
+      .part_lag_stopped_i  (part_lag_held_i),
       .bank_col_ok_i       (bank_col_ok_i),
       .bank_act_ok_i       (bank_act_ok_i),
       .bank_reserved_act_ok_i(bank_reserved_act_ok_i),

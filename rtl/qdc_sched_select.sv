@@ -17,6 +17,7 @@ module qdc_sched_select
     input  logic             [NUM_PART-1:0] part_act_limited_i,
     input  logic             [NUM_PART-1:0] part_urgent_i,
     input  logic             [NUM_PART-1:0] part_lag_held_i,
+    input  logic             [NUM_PART-1:0] part_lag_stopped_i,
     input  logic             [NUM_BANK-1:0] bank_col_ok_i,
     input  logic             [NUM_BANK-1:0] bank_act_ok_i,
     input  logic             [NUM_BANK-1:0] bank_reserved_act_ok_i,
@@ -69,6 +70,18 @@ module qdc_sched_select
     end
   end
 
+  // LAG HOLD
+  // A held partition's ACT or PRE is offered only after a cycle in which no candidate of the same
+  // kind from an unheld partition was found, so the hold reorders row commands without idling a
+  // row lane. A stopped partition is offered none.
+  logic                act_lane_idle_q;
+  logic                pre_lane_idle_q;
+  logic [NUM_PART-1:0] act_part_held;
+  logic [NUM_PART-1:0] pre_part_held;
+
+  assign act_part_held = part_lag_held_i & (part_lag_stopped_i | {NUM_PART{!act_lane_idle_q}});
+  assign pre_part_held = part_lag_held_i & (part_lag_stopped_i | {NUM_PART{!pre_lane_idle_q}});
+
   // ENTRY ELIGIBILITY
   logic [DEPTH-1:0] scrub_owned;
   logic [DEPTH-1:0] entry_valid;
@@ -76,7 +89,13 @@ module qdc_sched_select
   logic [DEPTH-1:0] direction_ok;
   logic [DEPTH-1:0] capped;
   logic [DEPTH-1:0] held;
+  logic [DEPTH-1:0] lag_exempt;
   logic [DEPTH-1:0] lag_held;
+  logic [DEPTH-1:0] act_lag_held;
+  logic [DEPTH-1:0] pre_lag_held;
+  logic [DEPTH-1:0] act_free;
+  logic [DEPTH-1:0] pre_free;
+  logic [DEPTH-1:0] pre_unheld;
   logic [DEPTH-1:0] urgent;
   logic [DEPTH-1:0] col_cand;
   logic [DEPTH-1:0] act_cand;
@@ -116,19 +135,22 @@ module qdc_sched_select
     assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]) && !locked_i[j];
     assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
     // Fills and the scrub write-back are never held, as other requests may wait on them.
-    assign lag_held[j] = |(part_lag_held_i & part_onehot[j]) && !is_fill[j]
-        && !(WRITE_QUEUE && (j == WQ_SCRUB_IDX));
+    assign lag_exempt[j] = is_fill[j] || (WRITE_QUEUE && (j == WQ_SCRUB_IDX));
+    assign lag_held[j] = |(part_lag_held_i & part_onehot[j]) && !lag_exempt[j];
+    assign act_lag_held[j] = |(act_part_held & part_onehot[j]) && !lag_exempt[j];
+    assign pre_lag_held[j] = |(pre_part_held & part_onehot[j]) && !lag_exempt[j];
 
     assign col_cand[j] = wants && !capped[j] && entry_i[j].hit && bank_col_ok_i[bank]
         && !entry_mask[j];
     // An ACT-limited partition's PRE would only close a row it cannot reopen. A lag-held PRE
     // still goes where live hits wait, because only a capped hit streak lets a PRE pass them, and
     // those hits need the bank closed.
-    assign act_plain[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank]
-        && !lag_held[j];
-    assign pre_cand[j] = wants && !held[j] && !entry_i[j].hit
-        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank])
-        && !(lag_held[j] && !bank_hit_live_i[bank]);
+    assign act_free[j] = wants && !held[j] && !entry_i[j].hit && bank_act_ok_i[bank];
+    assign pre_free[j] = wants && !held[j] && !entry_i[j].hit
+        && (urgent[j] ? bank_pre_ok_urgent_i[bank] : bank_pre_ok_i[bank]);
+    assign act_plain[j] = act_free[j] && !act_lag_held[j];
+    assign pre_cand[j] = pre_free[j] && !(pre_lag_held[j] && !bank_hit_live_i[bank]);
+    assign pre_unheld[j] = pre_free[j] && !(lag_held[j] && !bank_hit_live_i[bank]);
     // The ACT of a granted row miss goes in either direction and is not lag-held. In a priority
     // cycle of the bank unit the plain candidates are put aside.
     assign act_reserved[j] = pick_enable_i && entry_valid[j] && !held[j] && !entry_i[j].hit
@@ -328,6 +350,17 @@ module qdc_sched_select
   logic row_has;
 
   assign row_has = |((act_cand | pre_cand) & ~held);
+
+  // IDLE ROW LANES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_lane_idle_q <= 1'b0;
+      pre_lane_idle_q <= 1'b0;
+    end else begin
+      act_lane_idle_q <= !(|((act_free & ~lag_held) | act_reserved));
+      pre_lane_idle_q <= !(|pre_unheld);
+    end
+  end
 
   // S1A FLOPS
   always_ff @(posedge clk_i or negedge rst_ni) begin

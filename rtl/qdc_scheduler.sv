@@ -246,6 +246,7 @@ module qdc_scheduler
       .part_act_limited_i    (part_order_i.act_limited),
       .part_urgent_i         (part_order_i.urgent),
       .part_lag_held_i       (part_order_i.lag_held),
+      .part_lag_stopped_i    (part_order_i.lag_stopped),
       .bank_col_ok_i         (bank_rd_ok),
       .bank_act_ok_i         (bank_act_ok),
       .bank_reserved_act_ok_i(rq_bank_reserved_act_ok),
@@ -277,8 +278,11 @@ module qdc_scheduler
   );
 
   logic [NUM_PART-1:0] wq_lag_held;
+  logic [NUM_PART-1:0] wq_lag_stopped;
 
   assign wq_lag_held = (wq_sched_force_write_i || write_lag_exempt) ? '0 : part_order_i.lag_held;
+  assign wq_lag_stopped = (wq_sched_force_write_i || write_lag_exempt) ? '0
+      : part_order_i.lag_stopped;
 
   qdc_sched_select #(
       .DEPTH      (WQ_DEPTH),
@@ -295,6 +299,7 @@ module qdc_scheduler
       .part_act_limited_i    (part_order_i.act_limited),
       .part_urgent_i         (part_order_i.urgent),
       .part_lag_held_i       (wq_lag_held),
+      .part_lag_stopped_i    (wq_lag_stopped),
       .bank_col_ok_i         (bank_wr_ok & ~{NUM_BANK{write_hold}}),
       .bank_act_ok_i         (bank_act_ok),
       .bank_reserved_act_ok_i(wq_bank_reserved_act_ok),
