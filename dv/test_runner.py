@@ -190,13 +190,6 @@ INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_fairness_one_bank_group_on_weight_4":
-        "with the weight-4 partition's row conflicts in one bank group of one rank, weights 4:3:2:1 give shares of "
-        "about 0.26, 0.37, 0.25 and 0.12",
-    "test_fairness_one_bank_group_misses_reads_only":
-        "the same with reads only and every request of the weight-4 partition a row miss gives about 0.32, 0.34, "
-        "0.23 and 0.11",
-    "test_fairness_weights_6_2_2_2": "weights 6:2:2:2 with equal reserves give the weight-6 partition about 0.42",
     "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 136 cycles against 96.2",
     "test_isolation_priority_reader_same_bank":
         "with every reserve 0 and same-bank refresh the 10% reader's p99 latency is 105 cycles against 87.8",
