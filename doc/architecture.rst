@@ -301,26 +301,35 @@ window-end pulse that applies staged configuration in the register file. The ord
 - Virtual time is 32 bits per partition and advances by charge x INV_WEIGHT[weight], where INV_WEIGHT[w] is
   round(4096 / w) from a constant table and weight 0 reads as 1. The charge, the weighted increment and the update
   each take a stage. The update clamps the new value into [Vmin, Vmin + 2^28], with the offset from Vmin summed beside
-  the new value from the same registered operands, so the clamp adds one compare and a multiplexer to the add.
+  the new value from the same registered operands, so the clamp adds one compare and a multiplexer to the add. For a
+  partition that is backlogged and neither capped nor ACT-limited (all three registered) the lower bound is Vmin -
+  min(2 x LAG x 4096, 2^28) instead. Its offset from that floor adds the gap as a third operand to the same
+  carry-propagate add, one carry-save level deeper, and the floor itself is a subtract from flops beside it.
 - Vmin is a registered copy, two cycles old, of the smallest virtual time among contending partitions. It is taken
   from the comparison matrix of the order below. A partition contends when a valid scheduler entry of it (a host read
   or fill in read mode, a write or fill in write mode) targets a bank set that the refresh unit has not closed, and it
   is neither capped nor ACT-limited. The direction comes from the scheduler's drain unit on ``sched_acct_write_mode``
   and the closed sets from ``sched_bank_block``, where a set counts as closed only when all eight of its banks are
   blocked. The clamp holds idle partitions level with the others (review finding DR-8) and keeps partitions that their
-  floors serve ahead of their weights from drifting past half the range. Capped, ACT-limited and refresh-blocked
-  partitions and those with work only in the other direction are held level as an idle one is, so none banks credit or
-  holds Vmin back for the others. When no partition contends, Vmin keeps its value. Comparisons are modular, as signed
-  32-bit differences.
+  floors serve ahead of their weights from drifting past half the range. Capped and ACT-limited partitions are held
+  level as an idle one is, so neither banks credit or holds Vmin back for the others. Refresh-blocked partitions and
+  those with work only in the other direction hold no one back either, but they keep up to 2 x LAG of their place.
+  Every virtual time therefore lies within 2^28 of Vmin on either side. When no partition contends, Vmin keeps its
+  value. Comparisons are modular, as signed 32-bit differences.
 - The lag hold is computed in ``qdc_part_order`` one cycle after Vmin, from Vmin, the one-hot of the partition that
   set it, the contending set it was taken over and the order's copy of the virtual times. Each partition needs one
   subtract and one compare against LAG x 4096. The partition at Vmin is excluded by its one-hot rather than by the
   compare, because its virtual time may have moved on since the minimum was taken, and the hold is registered
-  together with the contending set it was built from so that the checker sees one snapshot. The scheduler masks the
-  ACT and PRE candidates of held partitions in S1a, except fills, write entry 63 and, while
-  ``wq_sched_force_write`` is high, every write. The drain unit's ``write_lag_exempt_o`` frees every write in the
-  same way while an urgent read waits on a batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one
-  cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
+  together with the contending set it was built from so that the checker sees one snapshot. The stop (``lag_stopped``)
+  is a second compare of the same offset against 2 x LAG x 4096, in parallel with the first, so it adds a compare
+  and a flop per partition and no depth. The scheduler masks the ACT and PRE candidates of stopped partitions in S1a,
+  and those of held partitions unless the row lane was idle, except fills, write entry 63 and, while
+  ``wq_sched_force_write`` is high, every write. Each select unit keeps two flops, set when its S1a found no ACT (or
+  no PRE) candidate of an unheld partition, reserved ACTs included. In the next cycle the held partitions'
+  candidates of that kind are offered beside any new ones, and S1b picks among them by the order as usual. The flops
+  read the candidates before the hold's mask, so there is no loop, and the mask gains one gate on a registered
+  input. The drain unit's ``write_lag_exempt_o`` frees every write in the same way while an urgent read waits on a
+  batch that still owes MIN_WR_BATCH WRs. It is a flop, so it acts one cycle late. A held PRE still goes to a bank with live hits of either queue, because there ``bank_pre_ok`` means
   the hit streak reached HIT_CAP and those hits wait for the bank to close.
 - A registered 16 x 16 matrix holds "p goes before q" for every pair: urgent before non-urgent, then smaller virtual
   time, then lower partition number. In the next cycle each partition's position is the count of partitions before
@@ -343,7 +352,7 @@ urgent                                  2      4 in the order, which carries the
 charge, increment, virtual time         1 to 3 one stage each
 goes-before matrix, order               4, 5
 Vmin                                    5      smallest of the virtual times of cycle 3
-lag_held                                6      7 in S1a, a pick in S1b of cycle 7 issues in cycle 9
+lag_held, lag_stopped                   6      7 in S1a, a pick in S1b of cycle 7 issues in cycle 9
 ======================================= ====== =============================================================
 
 The scheduler registers the capped and ACT-limited bits before S1b, and a pick issues two cycles after S1b. A

@@ -248,7 +248,8 @@ Review of the lag hold
 An independent review worked the draft ACCT_LAG rule through the Scheduling, Partition accounting, Refresh and row
 hammer and Partition reserves sections and the fairness target, at the reset timing and costs. The draft defined the
 contending set both by eligibility and by the scheduler's S1a candidates, held ACTs and PREs above one limit and
-left the reset value open. The rows below are its findings, with the fix taken in the rule as landed.
+left the reset value open. The rows below are its findings, with the fix taken in the rule as landed, and two later
+findings (LR-16 and LR-17) of the fairness and throughput targets against the landed rule.
 
 ====== ======================================================= ======== ==================================================== ==========================================
 id     failing case                                            severity fix                                                  covered by
@@ -260,8 +261,9 @@ LR-1   Contending is read from the S1a candidates of the last  high     Contendi
        was written for.
 LR-2   The partition at Vmin has all its work in rank 0 when   medium   A request to a bank set whose eight banks are all    not covered by a directed test
        the rank's REFab falls due at its budget. For about 101          blocked for a refresh or RFM does not contend. Its
-       cycles the others get no ACT in rank 1 either, about 8%          partition is raised to Vmin meanwhile, so the wait
-       of DRAM time every tREFI.                                        earns no credit.
+       cycles the others get no ACT in rank 1 either, about 8%          partition keeps at most 2 x LAG of its place
+       of DRAM time every tREFI.                                        meanwhile (LR-16), so the wait earns no more credit
+                                                                        than that.
 LR-3   A hammerer at weight 4 gets one ACT per tRC and stays   high     Not fixed. Leaving out requests that wait on their   not covered; the isolation tests hammer at
        at Vmin. The 14 random readers beside it are held to             own bank's timing would also leave out the           weight 1
        its pace and lose about 60% of their DRAM time.                  row-conflict partition of the fairness target. The
@@ -279,9 +281,10 @@ LR-6   A partition that rereads lines of one open row is never medium   Not fixe
                                                                         now requires row misses in every saturating
                                                                         partition.
 LR-7   An idle reader rejoins level with a capped partition's  medium   Vmin is taken over contending partitions only, and   unit: ``test_idle_partition_rejoins``;
-       deficit, far below the contending partitions, and holds          every virtual time below it is raised. Idle, capped, top: both fairness tests
-       all of them until it has used the credit.                        ACT-limited, refresh-blocked and other-direction
-                                                                        partitions rejoin at that minimum.
+       deficit, far below the contending partitions, and holds          every virtual time below it is raised. Idle, capped  top: both fairness tests
+       all of them until it has used the credit.                        and ACT-limited partitions rejoin at that minimum,
+                                                                        refresh-blocked and other-direction ones at most 2 x
+                                                                        LAG below it (LR-16).
 LR-8   The hold compares a current virtual time with a         medium   The partition that set Vmin is excluded by its       accounting checker ``a_lag_progress``,
        registered Vmin, so a lone partition is held after its           registered one-hot, and the hold is registered with  ``a_lag_held_ahead`` and
        own ACT, and a partition stays held for a cycle after            the contending set it was built from. LAG has no     ``a_lag_none_when_idle`` in every
@@ -311,16 +314,30 @@ LR-14  The draft left open whether a held partition's RD goes  low      The spec
        read is, and whether held requests count for the scrub           Scheduling rule and states that held requests do not
        read's row pick.                                                 count as row work for the scrub read.
 LR-15  The reset value was left to be measured, so no test     low      LAG resets to 512. At 32, 96, 256 and 512 the        unit: ``test_regs_unit`` (reset values,
-       could check it.                                                  random-read throughput test gives 62.1%, 74.9%,      ``slave_errors``)
+       could check it.                                                  random-read throughput test gave 62.1%, 74.9%,       ``slave_errors``)
                                                                         79.9% and 82.5% of peak, and the weight-1 shares of
                                                                         the fairness tests come closest at 512. No range
                                                                         check, for the reason in LR-8.
+LR-16  A partition whose row conflicts lie in one bank group   high     A backlogged partition that is neither capped nor    top:
+       of rank 0 drops out of the contending set at its rank's          ACT-limited is raised only to 2 x LAG below Vmin, so ``test_fairness_one_bank_group_on_weight_4``,
+       refreshes and whenever its queued work is briefly all            it keeps its place against partitions that the hold  ``test_fairness_one_bank_group_misses_reads_only``,
+       in the other direction or sent. Each time it was raised          lets run up to 2 x LAG ahead. Idle, capped and       ``test_fairness_weights_6_2_2_2``
+       to the Vmin of the others, which the hold keeps up to            ACT-limited partitions still rejoin at Vmin.
+       LAG ahead, and lost that lead. The weight-4 partition
+       got 0.256 of DRAM time against 0.40, and the clamp gave
+       47% of its virtual-time advance.
+LR-17  Random reads with random partitions at weight 1 and no  high     A held partition's ACT or PRE goes in the cycle      top:
+       reserves. The partitions that happen to receive more             after one in which no unheld partition offered one   ``test_throughput_random_partitions``,
+       reads drift more than LAG ahead and are held in read             of its kind, so the hold reorders row commands       ``test_throughput_random_read``
+       mode, their requests fill the queue and the bus idles            without idling a lane. Only a partition more than 2
+       in episodes. The lowest of 42 traffic seeds gave 70.3%           x LAG ahead is stopped outright. The same seed gives
+       of peak.                                                         80.7%.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 We also checked the cases the review found safe. A partition at the lowest virtual time with only writes queued in
-read mode does not contend and is raised to Vmin, and a read that waits on a fill or an older write of its line
-drops out of the contending set while the commands it needs are exempt. Lowering LAG at a boundary only holds the
-partitions between the two limits until Vmin catches up.
+read mode does not contend and keeps at most 2 x LAG of its place, and a read that waits on a fill or an older
+write of its line drops out of the contending set while the commands it needs are exempt. Lowering LAG at a boundary
+only holds the partitions between the two limits until Vmin catches up.
 
 Review of the row-miss grant
 ----------------------------

@@ -514,18 +514,31 @@ A partition is contending while it is neither capped nor activation-limited and 
 command in the current direction of Scheduling: a read in read mode, a write in write mode, or a fill read in either.
 Requests that wait on an older request of their line have no DRAM command to wait for and do not count, and neither
 do requests to a bank set that is closed for a refresh or an RFM. Vmin is the smallest virtual time among contending
-partitions, and it keeps its value while no partition is contending. A virtual time below Vmin is raised to Vmin. A
-partition that was idle, capped, activation-limited or left with work in the other direction therefore rejoins level
-with the contending partitions, so it neither banks credit nor is starved afterwards, however long the spell.
+partitions, and it keeps its value while no partition is contending. A virtual time below Vmin is raised to Vmin,
+except that of a partition that is backlogged and neither capped nor activation-limited, which is raised only to
+Vmin - min(2 x LAG x 4096, 2^28). A partition that was idle, capped or activation-limited therefore rejoins level
+with the contending partitions, so it neither banks credit nor is starved afterwards, however long the spell. A
+backlogged partition that drops out of the contending set for a while, because its work is all in the other
+direction or in bank sets closed for a refresh or an RFM, keeps its place against partitions up to 2 x LAG ahead of
+it, which is as far as the hold lets them run. It never rejoins more than 2 x LAG below Vmin.
 
 The order decides only between commands that are ready in the same cycle, so a partition whose requests wait on bank
 timing would leave its cycles to the others, and shares would follow queue occupancy rather than weight. A
-partition that runs ahead is therefore held. Partition p is held when LAG is not zero, some partition is
-contending, p is neither urgent nor the contending partition at Vmin, and VT(p) - Vmin > LAG x 4096. One LAG unit
-is thus one DRAM clock charged at weight 1. A held partition gets no ACT and no PRE for its host reads and writes,
-except a PRE to a bank that the HIT_CAP rule has closed to column commands while hits to its row are queued. Its
-column commands, including those to a row that another partition opened, and the commands already picked still
-issue. These never wait on the hold:
+partition that runs ahead is therefore held, and one that runs far ahead is stopped. Partition p is held when LAG is
+not zero, some partition is contending, p is neither urgent nor the contending partition at Vmin, and VT(p) - Vmin >
+LAG x 4096. A held partition is also stopped when VT(p) - Vmin > 2 x LAG x 4096. One LAG unit is thus one DRAM
+clock charged at weight 1.
+
+- A stopped partition gets no ACT and no PRE for its host reads and writes.
+- A held partition that is not stopped gets an ACT only in a cycle that follows one in which no partition that is
+  not held had an ACT to offer from the same queue, and a PRE only in a cycle that follows one without such a PRE.
+  The hold therefore moves its row commands behind those of the other partitions but does not leave a row lane idle
+  that it could use.
+- A PRE to a bank that the HIT_CAP rule has closed to column commands while hits to its row are queued is never held
+  or stopped.
+
+The column commands of held and stopped partitions, including those to a row that another partition opened, and the
+commands already picked still issue. These never wait on the hold:
 
 - fill reads,
 - the ACT of a request whose PRE has issued, while the bank is reserved for it (see Row misses),
@@ -539,7 +552,9 @@ issue. These never wait on the hold:
 The partition at Vmin is never held, and a request that counts as contending waits on no command that the hold
 stops, so whenever a partition is contending at least one contending partition can make progress. Held requests
 still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not count as
-row work for the scrub read, which may take a row lane while every row candidate is held.
+row work for the scrub read, which may take a row lane while every row candidate is held. Between LAG and 2 x LAG
+a partition uses only row-lane cycles that the others leave, so a queue filled with the requests of partitions
+that ran ahead still keeps the data bus busy. Only a stop can leave a lane idle.
 
 A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
 capped partition gets no column or row command, and its ready bits rely on its reserve alone. Commands already picked
