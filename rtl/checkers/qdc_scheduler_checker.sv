@@ -2,7 +2,7 @@
 module qdc_scheduler_checker
   import qdc_pkg::*;
 #(
-    localparam int unsigned OWNER_W = 2 + RQ_IDX_W
+    localparam int unsigned OWNER_W = 2 + RQ_IDX_W + PART_W
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,
@@ -358,6 +358,7 @@ module qdc_scheduler_checker
     logic                valid;
     logic                write;
     logic [RQ_IDX_W-1:0] idx;
+    logic [PART_W-1:0]   part;
   } qdc_bank_owner_t;
 
   // Release causes, one bit each
