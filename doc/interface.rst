@@ -654,7 +654,7 @@ counts as a refresh of each of its rank's bank sets. Before a refresh, the contr
 PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
 refresh falls due at its budget until it has issued. A refresh falls due at its budget at the tREFI boundary at
 which the rank or bank set would owe POSTPONE_MAX + 1 refreshes. ACTs and column commands picked before that
-boundary can still issue up to 128 DRAM clocks after it. After a REF_CFG write, the bounds of the larger of the old
+boundary can still issue up to 80 DRAM clocks after it. After a REF_CFG write, the bounds of the larger of the old
 and new budgets hold until the refreshes owed or pulled in under the old values have been made up. A refresh or RFM that is not yet due lets the reads of urgent
 partitions (see Partition accounting) queued for its banks when it starts go first, for at most 32 cycles, and only
 then stops column commands and ACTs to them. A sequence starts when its refresh is at its budget, when it may be

@@ -188,14 +188,14 @@ def paced_reads(env, rng, part, rate, **where):
     return PartitionStream(make)
 
 
-def row_hammer(env, rng, part):
+def row_hammer(env, rng, part, bank=(0, 5, 2), rows=None):
     """Reads alternating between two rows of one bank."""
-    rows = [part * ROWS_PER_PART + 17, part * ROWS_PER_PART + 2049]
+    rows = rows or (part * ROWS_PER_PART + 17, part * ROWS_PER_PART + 2049)
     turn = {"row": 0}
 
     def make(cycle):
         turn["row"] ^= 1
-        line = env.config.encode(0, 5, 2, rows[turn["row"]], rng.randrange(128))
+        line = env.config.encode(*bank, rows[turn["row"]], rng.randrange(128))
         request = env.new_request(False, line_addr(line), rid=16 * part + rng.randrange(16), part=part)
         request.made_cycle = cycle
         return request
@@ -652,20 +652,6 @@ def uniform_mix(env, rng, part, write_share):
     return PartitionStream(make)
 
 
-def two_row_hammer(env, rng, part):
-    """Reads of rows 4000 and 4001 of rank 1, bank group 3, bank 2, in turn."""
-    turn = {"row": 0}
-
-    def make(cycle):
-        turn["row"] ^= 1
-        line = env.config.encode(1, 3, 2, HAMMER_ROWS[turn["row"]], rng.randrange(128))
-        request = env.new_request(False, line_addr(line), rid=16 * part + rng.randrange(16), part=part)
-        request.made_cycle = cycle
-        return request
-
-    return PartitionStream(make)
-
-
 async def priority_reader_isolation(dut, name, same_bank, write_share):
     """Partition 0 reads every 10 cycles ahead of the other traffic, alone and then beside 15 saturating
     partitions. Every reserve is 0 and partition 0 has FLOOR_PCT 30."""
@@ -686,7 +672,7 @@ async def priority_reader_isolation(dut, name, same_bank, write_share):
 
     for part in range(1, NUM_PART - 1):
         env.stream_map[part] = uniform_mix(env, rng, part, write_share)
-    env.stream_map[NUM_PART - 1] = two_row_hammer(env, rng, NUM_PART - 1)
+    env.stream_map[NUM_PART - 1] = row_hammer(env, rng, NUM_PART - 1, bank=(1, 3, 2), rows=HAMMER_ROWS)
     await env.cycles(LOADED_WARMUP)
     reader = every_interval_reads(env, rng, 0, ids, PACED_READS)
     env.stream_map[0] = reader

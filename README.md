@@ -47,11 +47,16 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
   unit charges every command in DRAM clocks, orders partitions by weighted virtual time with urgent floors first,
   caps a partition at its ceiling per window, limits ACTs per partition, and applies staged configuration together
   at a window boundary. A partition more than ACCT_LAG ahead of the smallest virtual time among the partitions with
-  work in the current direction gets no ACT or PRE until the others catch up.
+  work in the current direction gets an ACT or PRE only when no partition within the lag could use the row lane,
+  and none beyond 2 x ACCT_LAG. A backlogged partition that drops out of the contending set for a while keeps its
+  place, down to 2 x ACCT_LAG behind. Every accepted request of a capped or ACT-limited partition completes, and a
+  fill that another partition's read waits on is never held by the writer's cap or ACT limit.
 - Scheduler with one column and two row picks per cycle, first-ready oldest-first within the partition order, read
   and write batching with watermarks counted in picked commands, open page with idle timeout or auto-precharge, and
   a row-hit streak cap counted in picks. A row miss is granted whole: a request's PRE reserves the bank's next ACT
   for that request, and its ACT keeps the row open until a column command goes to it, each for at most 64 cycles.
+  Every write batch sends a minimum of WRs before an urgent read can end it, and an urgent read may open its row
+  during a batch.
 - Timing checker with 64 bank machines enforcing every programmed constraint in DRAM clocks at slot resolution.
 - Refresh per rank (all-bank) or per bank set (same-bank), postponed under load up to POSTPONE_MAX, pulled in when
   idle up to PULLIN_MAX, and urgent at its budget. Sequences of different ranks and bank sets overlap, a closed set
@@ -136,86 +141,67 @@ minutes on two cores, which has not been measured.
 
 ## Measured results
 
-Every figure below comes from the command trace at the slot interface on seed 1. The figures were taken from the
-`make coverage` step of a `.ci/run`, which runs the tests of `make test-top` with coverage on and gives the same
-cycle counts. A test fails when its figure misses the target, except the tests listed under known issues.
+Every figure below comes from the command trace at the slot interface on seed 1, taken from the `make test` run of
+the final RTL (`dv/test_runner.py` without coverage, which gives the same cycle counts as the coverage run). A test
+fails when its figure misses the target, except the tests listed under known issues.
 
 The throughput tests (`test_throughput_*`) count data-bus bursts over a 3,000-cycle window after 600 cycles of
-warm-up, with all-bank refresh at the reference tREFI and a postponement budget of one, so that the window carries
-the refreshes owed in it.
+warm-up, with all-bank refresh at the reference tREFI and a postponement budget of one. Each also counts the REFabs
+of each rank inside the window and requires the two that the window owes at these settings.
+`test_throughput_random_partitions` gives every read a random AxUSER partition and runs three traffic seeds back to
+back (27, 92 and 118), the lowest that a sweep of 300 seeds found on the RTL before the lag-hold changes of this
+release, where they gave 73.4%, 78.6% and 77.9%. No seed of that sweep fell below 70%.
 
 | traffic | target | measured |
 |---|---|---|
-| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 83.5% |
+| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 81.9% |
+| the same with a random partition per read, three traffic seeds | 70% on each | 77.1%, 81.5%, 79.9% |
 | sequential reads on one ID | 90% | 92.4% |
-| random 2:1 read-to-write | 60% | 66.2% |
+| random 2:1 read-to-write | 60% | 67.2% |
 
-The fairness tests (`test_fairness_conflict_on_weight_4` and `_on_weight_1`) run four saturating partitions
-weighted 4:3:2:1, one of which issues only row conflicts into one bank group, and compute each partition's DRAM time
-from the trace over two 20,000-cycle spans after warm-up, with ACCT_LAG at its reset value of 512. The isolation
-tests (`test_isolation_*`) measure the 99th percentile read latency of a partition reading at 10% of peak while the
-other 15 saturate, one of them hammering two rows, against three times its mean latency with the others idle. The
-10% reader's FLOOR_PCT is 30, sized from its own demand by the rule of the specification's Partition accounting
-section, and the test logs what each read above the 99th percentile waited for.
+The fairness tests run four saturating partitions and compute each partition's DRAM time from the trace over
+20,000-cycle spans after warm-up, with ACCT_LAG at its reset value of 512, and cross-check it against the DRAM_TIME
+counters. `test_fairness_conflict_on_weight_4` and `_on_weight_1` weight the partitions 4:3:2:1 and spread one
+partition's row conflicts over bank group 3 of both ranks (two spans each). `test_fairness_one_bank_group_on_weight_4`
+confines the weight-4 partition's conflicts to the four banks of one bank group of one rank with 75% reads, and
+`test_fairness_one_bank_group_misses_reads_only` does so with reads only and every request of that partition a row
+miss. `test_fairness_weights_6_2_2_2` weights four partitions with equal reserves of 15 and no conflicting partition.
 
-| test | target | measured (span 1, span 2) |
+| test | target | measured |
 |---|---|---|
-| row conflicts on the weight-4 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.394/0.394, 0.301/0.300, 0.203/0.203, 0.102/0.103 |
-| row conflicts on the weight-1 partition | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.393/0.391, 0.303/0.304, 0.203/0.203, 0.102/0.102 |
-| isolation, same-bank refresh | p99 within 3 x idle (83.5 cycles) | 82 cycles |
-| isolation, all-bank refresh (reported, not a target) | 96.2 cycles | 136 cycles |
+| conflicts on the weight-4 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.399/0.399, 0.302/0.301, 0.199/0.201, 0.101/0.100 |
+| conflicts on the weight-1 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.400/0.401, 0.301/0.300, 0.199/0.199, 0.100/0.100 |
+| conflicts in one bank group of one rank, 75% reads | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.388, 0.306, 0.205, 0.101 |
+| the same, reads only and all row misses | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.389, 0.305, 0.206, 0.101 |
+| weights 6:2:2:2 | 0.500, 0.167, 0.167, 0.167, each within 5% | 0.473, 0.176, 0.175, 0.175 (missed) |
 
-The two isolation figures come from the `make test-top` runner (`dv/test_runner.py`, without coverage) on the final
-RTL, which gave the fairness and throughput figures of this section unchanged. The row-miss grant brought the
-weight-1 partition from 0.090/0.094 and 0.094/0.093 into its band, because a PRE issued for a partition's row miss
-is now followed by that partition's own ACT. It raised the same-bank isolation figure from 84 to 113 cycles.
+The isolation tests measure the 99th percentile read latency of a partition reading random lines at 10% of peak
+while the other 15 saturate, one of them hammering two rows, against three times its mean latency with the others
+idle. The reader's FLOOR_PCT is 30, sized from its own demand by the rule of the specification's Partition
+accounting section, and each test logs what every read above the 99th percentile waited for.
+`test_isolation_same_bank_refresh` and `_all_bank_refresh` give the reader weight 4 and a reserve of 8 beside 2:1
+mixes. The `test_isolation_priority_reader_*` tests follow the traffic of the requirement more closely: every
+reserve is 0, the reader presents each read ahead of the others while its bit is set, and the others send 70% reads
+and full-line writes (reads only in `_reads_only`).
 
-We traced the 113-cycle run to see what the seven reads above its 99th percentile waited on. Each cycle of a read's
-wait, from its AR handshake to its RD, was given to one cause from the slot-interface trace and the partition order
-and direction sampled at the top level, and the RD to R time is listed on its own. Six of the seven reads fell in
-one of two write batches that took 87 and 124 cycles for their 8 WRs. Four in five or more of the queued writes
-(counted from the handshakes and WRs of the trace) then belonged to partitions 2 and 3, which the lag hold stopped,
-and the urgent reader could not end a batch before MIN_WR_BATCH WRs. In two of the reads the reader's own row,
-opened just before the batch, passed the grant's lapse during it and was closed by a write's PRE. The reader was
-urgent in 99% of those cycles and never ACT-limited.
+| test | refresh | target (3 x idle mean) | measured |
+|---|---|---|---|
+| `test_isolation_same_bank_refresh` | same-bank | 83.5 cycles | 62 |
+| `test_isolation_priority_reader_same_bank` | same-bank | 87.8 | 78 |
+| `test_isolation_priority_reader_reads_only` | same-bank | 86.4 | 67 |
+| `test_isolation_all_bank_refresh` | all-bank | 96.2 | 116 (missed) |
+| `test_isolation_priority_reader_all_bank` | all-bank | 94.8 | 140 (missed) |
 
-| cause | reads, 113-cycle RTL | cycles | reads, final RTL | cycles |
-|---|---|---|---|---|
-| write mode | 7 | 686 | 7 | 173 |
-| a protected row of another partition | 4 | 21 | 6 | 201 |
-| another partition's row, no longer protected | 3 | 30 | 3 | 8 |
-| refresh of its bank | 2 | 63 | 1 | 43 |
-| its own row miss, from a closed bank to its RD | 7 | 112 | 7 | 90 |
-| RD to R | 7 | 98 | 7 | 137 |
-| total (reads above the 99th percentile) | 7 | 1,010 | 7 | 652 |
+In `test_isolation_priority_reader_same_bank` the 12 reads above the 99th percentile waited 79 to 136 cycles, each
+through a write batch of 6 to 16 WRs, and most also through a REFsb of their bank or behind another partition's row
+in it. A batch sends its minimum of WRs before an urgent read can end it. An urgent read opens its row during a
+batch, and it may close a row protected for another partition's read when that partition is not urgent. In all-bank mode about one read in ten meets a REFab of its rank, which closes every bank of
+the rank for tRFC (767 clocks, 96 cycles, at the reset timing), so more than 1% of the reads wait out most of a
+refresh.
 
-ACT limits, tFAW and the read queue's pick order are not separated in the table. No ACT limit was in force, and
-every RD followed its ACT within 10 cycles, except one whose row a refresh closed first. The final RTL takes a
-batch's writes out of the lag hold while an urgent read waits for the batch's MIN_WR_BATCH WRs, which brought the
-figure to 82 cycles. Its seven reads above the 99th percentile waited 83 to 105 cycles, in batches of 8 to 16 WRs
-and then behind a row kept open for another partition's read. One of them took 53 cycles from its RD to its R
-handshake, against 14 for the others, and that wait was not traced further.
-
-`test_floor` gives its 50% floor partition 10,288 and 10,376 DRAM clocks in the two windows it measures, the first
-whole window included, against the 9,856 that the rule promises (the `make test-top` runner, on the RTL of this
-release without the row-miss urgency below, and the same on the final RTL).
-
-The accounting unit used to keep a partition urgent from a PRE charged below its floor until the bank's ACT, for at
-most 16 cycles. It was built before the row-miss grant, to bring `test_floor` up from 9,744 to 9,776 clocks in its
-first window. With the grant in place it has been removed. We ran both fairness tests, both isolation tests,
-`test_floor` and `test_floor_reads_beside_write_stream` on seed 1 with the `make test-top` runner
-(`dv/test_runner.py`, these six cases only), with and without it:
-
-| figure | with the urgency | without |
-|---|---|---|
-| `test_floor`, floor partition clocks (windows 1, 2) | 10,352, 10,352 | 10,288, 10,376 |
-| fairness, weight-4 conflicts (span 1 and 2 per partition) | 0.394/0.394, 0.301/0.300, 0.203/0.203, 0.102/0.103 | same |
-| fairness, weight-1 conflicts | 0.393/0.391, 0.303/0.304, 0.203/0.203, 0.102/0.102 | same |
-| isolation p99, same-bank / all-bank refresh | 113 / 137 cycles | same |
-| `test_floor_reads_beside_write_stream`, worst read (bound 1,800) | 278 cycles | same |
-
-Without the urgency the other three partitions of `test_floor` receive less DRAM time (18,112 and 18,400 clocks
-against 19,936 and 19,520), which the test does not bound.
+`test_floor` gives its 50% floor partition 10,248 and 10,408 DRAM clocks in the two windows it measures, against the
+9,856 that the rule promises. In `test_floor_reads_beside_write_stream` the slowest of 2,661 floor reads took 282
+cycles (bound 1,800).
 
 ### Formal proofs
 
@@ -528,21 +514,29 @@ bursts have not been traced to a particular value of those nibbles.
 
 Targets:
 
-- The same-bank isolation target is met by 1.5 cycles, 82 cycles against 83.5 (`make test-top` runner, seed 1), so a
-  small change of traffic or timing can lose it. It was missed at 113 cycles with the row-miss grant (84 before it).
-  Two attempts made it worse and were not kept: letting an urgent partition's PRE close a row protected for a
-  non-urgent one (122 cycles), and giving the protected row's column command priority over other column commands (121
-  cycles), because the priority goes to the saturating partitions' requests ahead of the urgent reader's hits. The
-  trace of the 113-cycle run (see Measured results) put 686 of the 1,010 cycles that its slowest reads waited in
-  write mode, nearly all in two batches that sent their 8 WRs over 87 and 124 cycles, because most queued writes
-  belonged to lag-held partitions. The writes of a batch that an urgent read waits on now leave the lag hold until
-  the batch has its MIN_WR_BATCH WRs. The tail now waits mostly on rows protected for other partitions (201 cycles)
-  and on write batches (173 cycles). The all-bank figure went from 137 to 136 cycles. The exemption has no directed
-  test, and a lag-held partition can take up to MIN_WR_BATCH WRs with their ACTs and PREs ahead of its turn in each
-  such batch.
-- The whole design's `make synth` run took the RTL before the floor's row-miss urgency was removed from the
-  accounting unit and before urgent write batches left the lag hold, so its accounting and scheduler figures are
-  not of the final RTL. The two units' own runs are.
+- Isolation with all-bank refresh is missed: the 10% reader's p99 is 116 cycles against 96.2 in
+  `test_isolation_all_bank_refresh` and 140 against 94.8 in `test_isolation_priority_reader_all_bank`. About one read
+  in ten meets a REFab of its rank, which closes the rank for tRFC (96 cycles at the reset timing), so the slowest
+  reads wait out most of a refresh whatever the scheduling. Same-bank refresh meets the target in all three
+  same-bank tests. Two attempts at the scheduler moved the all-bank figures (149 to 133 with urgent reads opening
+  their rows during write batches, then 141 with urgent reads closing rows protected for non-urgent partitions, on
+  the branch before the lag-hold changes). Both tests are listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
+- `test_fairness_weights_6_2_2_2` misses on seed 1: the weight-6 partition gets 0.473 against 0.475 to 0.525, and
+  the others 0.175 to 0.176 against 0.158 to 0.175. The same test gives 0.491 on seed 2, and 0.486 on seed 1 with
+  the lag-hold and write-batch changes alone, before the partition-limit and isolation changes merged. The cause of
+  the 0.013 difference was not traced. Listed in `KNOWN_ISSUES`.
+- The one-bank-group fairness target is met by holding the other partitions to the pace of the partition whose
+  conflicts share four banks. In `test_fairness_one_bank_group_on_weight_4` the data bus is then 44% busy, against
+  63% before the lag-hold changes, when the shares missed (0.256 for the weight-4 partition).
+- The random-read case of 68.1% with a random partition per read was not reproduced. Sweeps of 300 and 60 traffic
+  seeds on the RTL before the lag-hold changes gave 71.6% at the lowest, and `test_throughput_random_partitions`
+  keeps the three lowest seeds.
+- The whole design's `make synth` run took the RTL of the previous release, before the floor's row-miss urgency
+  was removed from the accounting unit and before urgent write batches left the lag hold, and no unit changed in
+  this release (scheduler, accounting unit, queues, refresh unit, front end, register crossing) was synthesized
+  again. Their figures under Synthesis are of the earlier RTL. The accounting unit's 2 x LAG stop and floor compare
+  and the scheduler's idle-lane flops, phase flop and auto-precharge gate add logic to S1a and to the accounting
+  clamp that no synthesis run has timed.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
   S2 48 in the whole design, S2 44 in the timing checker's run, S1b 49 in the scheduler's, S1a 38 to 42, the
   accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
@@ -558,32 +552,35 @@ Targets:
   router's first pass with +350 and +521 ps after global route. The read queue's layout keeps 794 maximum-slew
   violations that the flow's repair step did not buffer. The scheduler, timing checker and accounting unit are too
   large for one run even at the reduced sizes.
-- Random 2:1 read-to-write throughput is 66.2% against 74.6% two releases back (target 60%). Over seeds 1 to 4, with
-  scratch copies of `test_throughput_read_write` (ACCT_LAG written before CTRL.ENABLE, and a build whose write
-  batches count issued WRs as before), the lag hold costs about 6 points (73.9% to 68.3% with the old batch count,
-  72.2% to 66.2% with exact batches) and exact batches about 2 points (73.9% to 72.2% at LAG 0, 68.3% to 66.2% at
-  LAG 512), so the two costs add. Under random traffic the partitions that happen to receive more requests drift
-  more than LAG ahead of Vmin and are held in read mode, one or two at a time, in episodes of about 60 cycles.
-  Exact batches run 24 WRs where 27 ran before. No recovery was attempted, because it needs a change to the lag
-  hold's read-mode rule.
+- Random 2:1 read-to-write throughput is 67.2% (target 60%), against 74.6% before the lag hold and exact write
+  batches were built, which cost about 6 and 2 points. This release's changes moved it from 66.2% to 67.2%.
 
 Design:
 
 - A refresh or RFM ends a reservation, and a grant lapses 48 to 64 cycles after it starts, so in those cases the
   PRE's partition can still pay for a row miss that another partition then uses (review row RM-10).
-- The grant's cover properties count a release only when one cause alone ended it. The cap alone ended one
-  reservation and one protection in the run described under Coverage, both in `test_rowmiss_capped_reserver`, so a
-  small change of that test's traffic can lose them. `test_rowmiss_forced_write_*` and
+- The grant's cover properties count a release only when one cause alone ended it. `test_rowmiss_forced_write_*` and
   `test_rowmiss_write_batch_keeps_read_row` never let a PRE close a protected row there, so only the directed
   `test_rowmiss_locked_write_closes_read_row` and `test_rowmiss_writes_all_on_protected_bank` reach the forced
   write mode and all-protected exceptions.
 - A PRE for a non-urgent partition waits for any pending hit of the current direction, not only hits of partitions
   earlier in the order. An exact rule needs a bank by partition hit summary per queue, estimated at 40,000 to 60,000
   cells each.
-- Findings of the lag hold's review not fixed (rows LR-3, LR-6, LR-9, LR-10 in part and LR-11 of the design review):
-  a partition at the smallest virtual time that is limited by its own bank timing holds the others to its pace, a
-  partition whose requests are all row hits is never held, partial writes and forced write mode let a held
-  partition open rows, and a capped partition's fill can hold another partition's read until the window ends.
+- Findings of the lag hold's review not fixed (rows LR-3, LR-6, LR-9 and LR-10 in part of the design review): a
+  partition at the smallest virtual time that is limited by its own bank timing holds the others to its pace, a
+  partition whose requests are all row hits is never held, and partial writes and forced write mode let a held
+  partition open rows. A held partition's ACT or PRE also goes in a cycle after one in which no unheld partition had
+  a candidate of that kind, so the hold reorders row commands without leaving a row lane idle. Only a partition more
+  than 2 x LAG ahead gets none.
+- A write allocated behind a DRAM read of its line from a capped or ACT-limited partition keeps its entry until that
+  read's RD, up to the end of the window, and a read with the same ID as an earlier read of a capped partition waits
+  for it in AR order (review row RV-17). A write of another partition that merges into a capped partition's entry
+  reaches the DRAM only after that partition's window, although its B response has gone.
+- A batch forced because a read waits on an unsent write does not yield to urgent reads. By reasoning, not by a
+  test: if that write belongs to a capped partition, the waiting reads can be held until its window ends.
+- An urgent read may close a row protected for a non-urgent partition's read, which then pays its PRE and ACT again.
+- A grant survives its partition's cap and ACT limit, so usage can pass the ceiling, and ACTs the limit, by the
+  grants and exempt fills in flight (the bounds are in the specification's Partition accounting section).
 - A host write that arrives while the scrub write-back's WR has been picked and dropped by S2 waits for that WR at
   scrub priority, and so do reads of the line behind a partial host write. `test_phy_ready_scrub_write_back_dropped`
   forces the drop with eight low cycles of `phy_ready` where the WR goes, and a host write in one of those cycles.
@@ -617,6 +614,9 @@ Verification:
 - No top-level run counts a counter past bit 31. `test_counter_preset_crosses_halves` presets counters just under
   2^32 and 2^48 through their registers and drives traffic across both, and counting there from zero would take
   about ten hours of simulation.
+- The device model's refresh-block check allows 80 DRAM clocks after the boundary at which a refresh falls due at
+  its budget, for commands picked before the block, and the specification states the same bound. How late such
+  commands actually land was not measured.
 - `test_ecc_ce_count_saturates` simulates 67,245 cycles and `test_max_read_latency_saturates` 66,313. The latter
   needs at least 65,536 cycles for a stamp to saturate, and its Python already sleeps through them.
 - A decoder result in the cycle of an ECC_LOG_CLEAR cannot be aimed at from the ports.
