@@ -261,8 +261,8 @@ APB unmapped address, pstrb not 4'b1111 on a    PSLVERR, no effect
 write, timing or address-map write while
 CTRL.ENABLE or STATUS.INIT_DONE is set, CL or
 CWL out of range, SCHED_WM field out of range,
-ROW_BITS outside 10 to 16, PART_CFG with CEIL_PCT
-or ACT_LIMIT 0
+ROW_BITS outside 10 to 16, PART_CFG with
+CEIL_PCT or ACT_LIMIT 0
 APB access while the core stays in reset for    PSLVERR
 16 ``pclk`` cycles
 =============================================== =========================================================
@@ -501,8 +501,8 @@ the owner's ACT and column command then still issue and are charged, so a row mi
 A request's PRE may close a protected row in three cases, because nothing else could then drain the queues or
 serve the bank: while write mode is forced, while every request of the current direction that is not capped is a
 row miss on a protected bank, and once the bank's hit streak has reached HIT_CAP. A read of an urgent partition
-(see Partition accounting) may also close a row protected for a read of a partition that is not urgent. The PREab, PREsb, REFab, REFsb,
-RFMab and RFMsb of the maintenance lane never wait on a grant.
+(see Partition accounting) may also close a row protected for a read of a partition that is not urgent. The PREab,
+PREsb, REFab, REFsb, RFMab and RFMsb of the maintenance lane never wait on a grant.
 
 Every grant therefore ends within 64 cycles of the command that started it, and a request waits on grants of other
 requests to its bank for at most 64 cycles at a time. Clearing CTRL.ENABLE ends no grant, because accepted

@@ -112,7 +112,9 @@ follows `taskset`: one pytest worker and one proof per core, and half as many mu
 most four (`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override them). Unit benches and top-level tests
 share one pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its
 own, which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
-build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The models are compiled
+build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The present table
+comes from a `make test` run of this release's RTL on seven jobs, without coverage, and a fresh top-level build. The
+models are compiled
 at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in `dv/top_access.vlt`.
 `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache packages first. A test
 listed as a known issue runs as an expected failure and does not fail CI. The top-level tests run with random initial
