@@ -129,17 +129,14 @@ On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
 less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
 
-The final `.ci/run` of this release passed on a clean clone in 52 minutes (3,095 s) on the machine's six cores, which
-were shared with a layout run throughout and with two more for its first half hour. Lint, elaboration and the 26
-proofs took about 4 minutes, the coverage run's 222 tests 48 minutes, and `make mutants` ended while the coverage run
-was still going. It misses the aim of half an hour on eight cores.
+The final `.ci/run` of this release passed on a clean clone in 32 minutes (1,941 s) on six cores (`taskset -c
+2-7`). Lint, elaboration and the 28 proofs took under 2 minutes, the coverage run's 245 tests 30 minutes, and `make
+mutants` ended while the coverage run was still going. It misses the aim of half an hour on eight cores by about two
+minutes on six.
 
-On two cores (`taskset -c 0,1`, with every other process moved to the remaining cores) `.ci/run` took 83 minutes
-(4,977 s) on an earlier state of this release, before the `phy_ready` tests, the grant's cover properties, both
-initial-state cases and the removal of the floor's row-miss urgency merged. That run failed in `make mutants` alone,
-on a mutant row whose line had moved, which was relocated and killed afterwards. The tests added since then take
-about 11 minutes of one core without coverage, so the final state should take about 90
-minutes on two cores, which has not been measured.
+On two cores (`taskset -c 0,1`) the same state passed `.ci/run` on another clean clone in 85 minutes (5,128 s),
+run at the same time as the six-core run on the other cores. `make mutants` ended after about 66 minutes, and the
+coverage run after 85.
 
 ## Measured results
 
@@ -211,39 +208,39 @@ cycles (bound 1,800).
 result and run time. Each property is an immediate assertion in a wrapper of its unit, and the same property is
 concurrent SVA in a bound checker, so it also runs in every simulation. A property that is not proved or bounded
 fails the target, except those listed as known issues of `formal/run_formal.py` (none at present). The times below
-are from the `make formal` step of the `.ci/run` of this release, with six jobs beside lint and elaboration on a
-loaded machine, and the 26 properties took 100 s of wall time while the WR order was still a bounded run. The three
-write-queue rows come from a later run of `make formal FORMAL_JOBS=1 FORMAL_PROPERTIES="wq_alloc_free_entry
-wq_release_once wq_wr_after_older_rd"` on a machine loaded with other runs, which took 50 s for the three.
+are from the `make formal` step of the final `.ci/run` of this release, with six jobs beside lint and elaboration,
+in which the 28 properties took 73 s of wall time.
 
 | property | unit and size | result | time |
 |---|---|---|---|
-| a read index is handed out only while free | `qdc_fe_read`, full size | proved | 5 s |
-| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 10 s |
-| no B without an accepted write | `qdc_fe_write`, full size | proved | 4 s |
-| B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 5 s |
-| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 7 s |
-| every virtual time lies within VT_SPAN above the last Vmin | `qdc_part_acct`, full size, 24-bit virtual times | proved | 45 s |
+| a read index is handed out only while free | `qdc_fe_read`, full size | proved | 4 s |
+| read-queue install and return-buffer allocation carry the same index | `qdc_fe_read`, full size | proved | 9 s |
+| no B without an accepted write | `qdc_fe_write`, full size | proved | 3 s |
+| B responses in AW order, one per write | `qdc_fe_write`, full size | proved | 3 s |
+| a taken write gets its B within BFIFO_DEPTH + 4 cycles (fair host and write queue) | `qdc_fe_write`, full size | bounded, depth 28 | 6 s |
+| every virtual time lies within VT_SPAN of the last Vmin, above or below | `qdc_part_acct`, full size, 24-bit virtual times | proved | 34 s |
 | occupancy never exceeds the entry count | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 1 s |
-| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
-| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 3 s |
-| the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 3 s |
-| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 48 s |
-| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 54 s |
-| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 57 s |
-| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 20 s |
-| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 34 s |
-| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 8 s |
-| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 12 s |
-| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 22 s |
-| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 35 s |
-| at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | proved | 2 s |
-| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 11 s |
-| the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 19 s |
-| reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 26 s |
+| occupancy counts match the requests held | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 1 s |
+| shared pool never negative, apart from a reserve commit | `qdc_part_credit`, 4 entries, 2 partitions, 3-bit reserves | proved | 2 s |
+| the lag hold never holds every contending partition | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 2 s |
+| a partition is stopped only while it is also held | `qdc_part_order`, 16 partitions, 8-bit virtual times | proved | 2 s |
+| a read-queue entry is allocated only while free | `qdc_read_queue`, full size | proved | 35 s |
+| a read-queue entry is released once per allocation, fill withdrawal included | `qdc_read_queue`, full size | proved | 43 s |
+| no access is taken twice by the core | `qdc_regs`, full size, any clock ratio | proved | 40 s |
+| a core access carries the fields of its own request | `qdc_regs`, full size, any clock ratio | proved | 15 s |
+| OKAY only after the transfer's own access | `qdc_regs`, full size, any clock ratio | proved | 16 s |
+| an entry is released once, after its completion | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 4 s |
+| each release follows its last R beat, with its ID | `qdc_return_buffer`, 4 entries, 2 IDs, 2-bit beat count | proved | 4 s |
+| every entry is released within 13 cycles of its allocation (fair host, completions within 2 cycles) | `qdc_return_buffer`, 3 entries, 2 IDs, 1-bit beat count | bounded, depth 28 | 18 s |
+| releases of one ID in AR order | `qdc_return_buffer`, 3 entries, 2 IDs, 2-bit beat count | proved | 33 s |
+| at most WM_HIGH - WM_LOW WRs in write mode while a read waits | `qdc_sched_drain`, full size | proved | 1 s |
+| a write batch sends a WR before it ends, unless no write is left or it ends at WM_LOW with a read waiting | `qdc_sched_drain`, full size | proved | 2 s |
+| with a read waiting, write mode ends within 3 x (WM_HIGH - WM_LOW) + 3 cycles (every offered WR picked) | `qdc_sched_drain`, full size | bounded, depth 32 | 12 s |
+| the oldest column candidate of the first partition is picked in the S1b of its S1a cycle or the next | `qdc_sched_pick`, 4 read entries, 16 partitions | proved | 21 s |
+| reads waiting on one write entry are forwarded in lookup (AR) order | `qdc_wq_forward`, full size | proved | 28 s |
 | a write-queue entry is allocated only while free | `qdc_write_queue`, reduced build, 16 entries | proved | 9 s |
-| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 14 s |
-| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | proved | 27 s |
+| a write-queue entry is freed once and every install credit returned once | `qdc_write_queue`, reduced build, 16 entries | proved | 9 s |
+| a WR never issues while an older read of its line has not sent its RD | `qdc_write_queue`, reduced build, 16 entries | proved | 19 s |
 
 Every assumption of a wrapper constrains only the unit's environment and gives its reason. The ones that the
 proofs above rest on are:
@@ -303,13 +300,14 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.7% (3,488 of 3,497) |
-| RTL branches, after waivers | 90% | 99.3% (1,006 of 1,013) |
-| cover properties of the checkers | every one | 53 of 53 |
-| test-plan entries run | every one | 97 of 97 |
+| RTL lines, after waivers | 90% | 99.8% (3,576 of 3,584) |
+| RTL branches, after waivers | 90% | 99.3% (1,034 of 1,041) |
+| cover properties of the checkers | every one | 51 of 51 |
+| test-plan entries run | every one | 114 of 114 |
 
-The figures come from the `make coverage` step of the final `.ci/run` of this release. The 19 cover properties of
-the row-miss grant are among the 53. The remaining holes are the
+The figures come from the `make coverage` step of the final `.ci/run` of this release. The cover properties of
+the row-miss grant are among the 51, and the two that counted a grant ended by the cap or the ACT limit went with
+that release cause. The remaining holes are the
 ROW_BITS clamp of the address map and of the scrub unit, the scrub unit's default state arm, the accounting unit's
 upper virtual-time clamp, the saturation of the accounting sums and the refresh owed counts, two ACTs to one rank in
 one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
@@ -334,11 +332,13 @@ The table holds 41 rows, and every row runs in CI. 39 are killed, one is proved 
   proves the mutated `qdc_addr_map` equivalent to the original (`mutants/eqy/M03.eqy`), and `make mutants` runs
   the proof every time.
 - M38 moves the accounting unit's upper virtual-time clamp by one unit, which changes the order only on an exact tie
-  at that value, so no port-level test can see it.
+  at that value, so no port-level test can see it. The same carry feeds both lower clamps, to Vmin and to the
+  2 x LAG floor, which then also clamp a sum that lies exactly on their bound, to that same value.
 
 The observability rows M42 to M44 are killed by the register unit bench, whose build is a fraction of the top
-level's. The `make mutants` step of this release's `.ci/run` gave 39 killed, 1 equivalent (M03) and 1 waived
-(M38), and every row was run against the final RTL.
+level's. M36's line in the accounting unit's ACT window went with this release's change to the window boundary,
+so `make relocate` drew M51 in the same unit in its place. The `make mutants` step of the final `.ci/run` gave 39
+killed, 1 equivalent (M03) and 1 waived (M38), and every row was run against the final RTL.
 
 ### Synthesis
 
@@ -348,35 +348,30 @@ only, before placement, with ideal clocks and no wire load. It needs `FLOW_HOME`
 equivalents keep their hierarchy through synthesis, and OpenSTA times the flattened netlist end to end. The bank
 machines fall below that size and are flattened into the timing checker. A unit's inputs arrive 615 ps (20% of the
 cycle) after the clock, about 560 ps later than a flop's output would. Besides the worst path, the report gives the
-worst path into the registers of each pipeline stage (`STAGE` lines). "Start of this release" names the RTL before
-the row-miss grant and the counter preset.
+worst path into the registers of each pipeline stage (`STAGE` lines).
 
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
-| `qdc_ddrc`, `make synth` | this release, before the floor's row-miss urgency was removed and urgent write batches left the lag hold | 1,024,940 | 32 | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
-| `qdc_scheduler` | this release | 402,549 | 0 | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
-| `qdc_part_acct` | this release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
-| `qdc_perf_counters` | this release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
-| `qdc_read_queue` | this release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
-| `qdc_write_queue` | this release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
-| `qdc_timing_checker` | this release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
-| `qdc_refresh` | this release | 29,265 | 0 | +1,449 | 21 | `cfg_i` to `ref_sched_block_o` |
-| `qdc_ecc_enc` | this release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
-| `qdc_ecc_dec` | this release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
-| `qdc_axi_frontend` | this release | 57,001 | 8 | +547 | 2 | `cfg_i` to `rd_part_ready_o`, port to port |
-| `qdc_rh_tracker` | this release | 17,571 | 16 | +1,482 | 16 | `tc_issue_i` to `u_table/rfm_pending_o` |
-| `qdc_scrub` | this release | 1,133 | 0 | +1,791 | 2 | `phy_fatal_i` to `scrub_rq_valid_o` |
-| `qdc_rd_latency` | this release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
-| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | this release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
+| `qdc_ddrc`, `make synth` | the previous release's final RTL, before this release's fixes | 1,022,253 | 32 | +652 | 49 | `ref_sched_init_done_o` to `tc_bank_state_o` |
+| `qdc_scheduler` | previous release | 402,549 | 0 | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_part_acct` | previous release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
+| `qdc_perf_counters` | previous release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
+| `qdc_read_queue` | previous release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
+| `qdc_write_queue` | previous release | 162,873 | 8 | +985 | 30 | `fe_wq_install_i` to `u_age_matrix/older_same_part_o` |
+| `qdc_timing_checker` | previous release | 103,568 | 0 | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
+| `qdc_refresh` | previous release | 29,265 | 0 | +1,449 | 21 | `cfg_i` to `ref_sched_block_o` |
+| `qdc_ecc_enc` | previous release | 6,729 | 0 | +2,030 | 10 | `wq_enc_data_i` to `check_x_s1_q` |
+| `qdc_ecc_dec` | previous release | 10,452 | 0 | +1,956 | 10 | `phy_dec_burst_i` to `syndrome2_s1_q` |
+| `qdc_axi_frontend` | previous release | 57,001 | 8 | +547 | 2 | `cfg_i` to `rd_part_ready_o`, port to port |
+| `qdc_rh_tracker` | previous release | 17,571 | 16 | +1,482 | 16 | `tc_issue_i` to `u_table/rfm_pending_o` |
+| `qdc_scrub` | previous release | 1,133 | 0 | +1,791 | 2 | `phy_fatal_i` to `scrub_rq_valid_o` |
+| `qdc_rd_latency` | previous release | 6,816 | 0 | +1,996 | 10 | `r_done_idx_i` to `done_epochs_s1_q` |
+| `qdc_regs` with `qdc_regs_cfg` and `qdc_regs_obs` | previous release | 9,109 | 0 | +1,834 | 14 | `init_done_i` to `u_cfg/part_staged_q` |
 
-The whole design (`make synth`, 3 hours 15 minutes on a shared machine, 129,425 square microns) meets 325 MHz at the
-slow corner with +525 ps and no failing endpoint. Its worst path is S1b, from the scheduler's row-pick register back
-into it. The run took the RTL of this release before the floor's row-miss urgency was removed from the accounting
-unit and before urgent write batches were exempted from the lag hold. The scheduler's own run is of the final RTL.
-Its S1b came out at depth 49 and +258 ps, against depth 44 and +347 ps on the RTL before the exemption, although the
-exemption adds one flop and one mux select to the write queue's candidates and nothing to the read-queue path that is
-now worst. The RTL before the exemption was not synthesized again, so the share of run-to-run variation in that
-difference is not known. The run before it, on the RTL at the start of this release, failed by 1,255 ps on
+The whole design (`make synth`, 2 hours 25 minutes on a machine shared with eight simulation jobs) meets 325 MHz at
+the slow corner with +652 ps and no failing endpoint. The run took the final RTL of the previous release, so none of
+this release's fixes is in it. Its worst path is S2, from the refresh unit's init-done flop into the timing checker's
+bank state. The scheduler's own run (+258 ps at S1b) is of the previous release's RTL as well. An earlier run, on the RTL at the start of the previous release, failed by 1,255 ps on
 `phy_ready`. That input reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the
 boundaries of the 64 bank machines, which that run kept as modules, so synthesis put no buffer on the net. Two
 changes fixed it. The timing checker now resolves its lanes without `phy_ready` and gates only the chosen slots with
@@ -388,18 +383,21 @@ checker and their shared nets are buffered. In the timing checker's own run `phy
 |---|---|---|---|---|
 | S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +717 | 42 | `cfg_i` to `col_second_s1a_o` |
 | S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
-| S1a, whole design | `make synth` | +1,191 | 39 | `sched_col_pick_o` to `col_second_s1a_o` |
-| S1b, whole design | `make synth` | +525 | 49 | `sched_row_pick_o` to `sched_row_pick_o` |
+| S1a, whole design | `make synth` | +1,110 | 38 | `sched_col_pick_o` to `col_second_s1a_o` |
+| S1b, whole design | `make synth` | +660 | 47 | `sched_row_pick_o` to `sched_row_pick_o` |
 | S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
-| S2 issue loop and bank state, whole design | `make synth` | +638 | 48 | `ref_sched_init_done_o` to `tc_bank_state_o` |
-| row hits, read queue, whole design | `make synth` | +2,097 | 20 | |
-| row hits, write queue, whole design | `make synth` | +1,706 | 27 | |
+| S2 issue loop and bank state, whole design | `make synth` | +652 | 49 | `ref_sched_init_done_o` to `tc_bank_state_o` |
+| row hits, read queue, whole design | `make synth` | +2,116 | 21 | |
+| row hits, write queue, whole design | `make synth` | +1,708 | 28 | |
 | accounting order, unit | `make synth TOP=qdc_part_acct` | +1,609 | 18 | `ref_acct_block_i` to `vmin_member_q` |
-| accounting, other registers, whole design | `make synth` | +1,382 | 30 | |
-| ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,439, +2,774 | 9, 5 | |
-| ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,482, +2,085 | 10, 18 | |
+| accounting, other registers, whole design | `make synth` | +1,329 | 33 | |
+| ECC encoder, syndrome and burst stages, whole design | `make synth` | +2,430, +2,774 | 9, 5 | |
+| ECC decoder, syndrome and correction stages, whole design | `make synth` | +2,507, +2,055 | 10, 17 | |
 
 ### Layout and gate level
+
+No layout or gate-level run was made on this release's RTL, so every figure in this section is of the previous
+release's RTL or earlier.
 
 Layout runs outside CI. `make pnr` lays out one unit per run with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraints.sdc`, timed at the WC and BC corners with separate minimum and maximum delays
@@ -418,13 +416,13 @@ clock port, so it is timed from port to port against a virtual clock with the sa
 | run | RTL | cells | macros | area (um^2) | setup WC / BC (ps) | hold WC / BC (ps) | nets routed | DRC | run time |
 |---|---|---|---|---|---|---|---|---|---|
 | `qdc_bank_machine`, `make pnr` | previous release | 836 | 0 | 90.9 | +1,343 / +1,619 | +74 / +38 | 955 of 955 | 0 | 51 min |
-| `qdc_sched_pick`, `make pnr` | start of this release | 5,989 | 0 | 613.0 | +892 / +1,401 | +135 / +114 | 6,797 of 6,797 | 0 | 49 min |
-| `qdc_rank_timer`, `make pnr` | start of this release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
-| `qdc_bus_timer`, `make pnr` | start of this release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
-| `qdc_read_queue`, `make pnr` | this release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
-| `qdc_scrub`, `make pnr` | this release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
-| `qdc_ecc_log`, `make pnr` | this release | 1,081 | 0 | 128.8 | +1,918 / +2,222 | +55 / +37 | 1,148 of 1,148 | 0 | 11 min |
-| `qdc_ecc_enc`, `make pnr`, port delays from a flop's clock | this release, before the GF sum moved into `qdc_gf_dot` | 8,138 | 0 | 1,269.3 | +1,796 / +2,125 | +62 / -2.3 | 8,589 of 8,589 | 0 | 64 min |
+| `qdc_sched_pick`, `make pnr` | start of the previous release | 5,989 | 0 | 613.0 | +892 / +1,401 | +135 / +114 | 6,797 of 6,797 | 0 | 49 min |
+| `qdc_rank_timer`, `make pnr` | start of the previous release | 9,911 | 0 | 1,134.6 | +628 / +1,302 | +32 / +37 | 10,114 of 10,114 | 0 | 77 min |
+| `qdc_bus_timer`, `make pnr` | start of the previous release | 3,959 | 0 | 432.0 | +513 / +1,275 | +81 / +38 | 4,039 of 4,039 | 0 | 22 min |
+| `qdc_read_queue`, `make pnr` | previous release | 17,822 | 0 | 1,997.1 | +991 / +1,728 | +35 / +36 | 19,123 of 19,123 | 0 | 112 min |
+| `qdc_scrub`, `make pnr` | previous release | 1,484 | 0 | 179.6 | +1,747 / +1,802 | +26 / +37 | 1,638 of 1,638 | 0 | 11 min |
+| `qdc_ecc_log`, `make pnr` | previous release | 1,081 | 0 | 128.8 | +1,918 / +2,222 | +55 / +37 | 1,148 of 1,148 | 0 | 11 min |
+| `qdc_ecc_enc`, `make pnr`, port delays from a flop's clock | the previous release, before the GF sum moved into `qdc_gf_dot` | 8,138 | 0 | 1,269.3 | +1,796 / +2,125 | +62 / -2.3 | 8,589 of 8,589 | 0 | 64 min |
 
 No run needed repair settings beyond the flow's defaults. The read queue's worst setup path is the row-hit stage,
 from `wq_rq_fill_req_i` to `u_row_hit` (depth 20). Its layout still has 794 maximum-slew violations at WC, on nets
@@ -437,7 +435,7 @@ the top level the flops on the far side of a unit's ports hang off the same cloc
 propagated the tree's insertion delay belongs at both ends of a port path. The runs in the table above the encoder
 took their port delays from the clock port, which makes input paths optimistic and output paths pessimistic by the
 insertion delay (145 ps in the refresh unit's tree of three buffer levels) and leaves every port-fed flop short of
-hold by about as much. Those runs met hold anyway. The front end did not: its first run of this release stopped in
+hold by about as much. Those runs met hold anyway. The front end did not: its first run of the previous release stopped in
 clock-tree synthesis with 3,478 hold endpoints down to -218 ps, mostly the return buffer's RAM data inputs and the
 write path's registers fed straight from ports, after the resizer had added 8,156 buffers and reached its buffer
 limit. With port delays from a flop's clock, the same run met hold after 602 buffers on 550 endpoints.
@@ -448,7 +446,7 @@ minimum delay of -2% of the cycle asks every register-to-port path for about 62 
 hold repair left this one short at BC. The miss is listed under known issues. eqy proved the encoder's RTL before
 and after the GF sum moved (see Known issues), so the layout stands for the final RTL.
 
-No other unit reached the end of detailed routing in this release's last layout runs. Each was stopped to free
+No other unit reached the end of detailed routing in the previous release's last layout runs. Each was stopped to free
 memory and cores for the other runs and the final check, and none had a failing path after global route.
 
 | run | instances after global route | area (um^2) | WC setup slack after global route (ps) | where it stopped |
@@ -458,7 +456,7 @@ memory and cores for the other runs and the final check, and none had a failing 
 | `qdc_sched_select`, `make pnr`, utilization 30% | 26,825 | 2,654.4 | +1,275 | second pass, after 16,940 violations at the end of the first, 8.4 GB |
 | `qdc_refresh`, `make pnr` | 11,150 | 1,180.5 | +1,388 | second pass, 7,271 violations, after 8,422 at the end of the first |
 
-`qdc_sched_select` has now been stopped in detailed routing three times. Its earlier run of this release (26,675
+`qdc_sched_select` has now been stopped in detailed routing three times. Its earlier run of the previous release (26,675
 instances, +1,227 ps after global route) ended the router's first pass with 16,630 violations at a utilization of
 40%, and the run at 30% (`QDC_PNR_UTILIZATION=30`) ended it with 16,940. A lower utilization enlarges the die but
 not the local density, which the global placer sets from `PLACE_DENSITY` (0.60 in `syn/config.mk`), so the
@@ -469,7 +467,7 @@ took 31% for its 5,382 port bits, and an earlier run of it had stopped in placem
 
 `qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, and `qdc_part_order` (21,395
 instances with the tap cells, +1,477 ps of WC setup slack after global route) was stopped 6 minutes into the
-router's first pass with 1,326 violations at 30% of that pass, both in the layout runs before this release's last
+router's first pass with 1,326 violations at 30% of that pass, both in the layout runs before the previous release's last
 ones. The timing checker's bank machine and timers, the read queue, `qdc_sched_pick`, scrub and the ECC error log
 are the only units laid out to the end.
 
@@ -484,31 +482,31 @@ requires the same of the netlist.
 
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
-| reduced RTL, two initial states, `make gate` | this release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
-| netlist of 513,604 cells, `make gate` | this release, before urgent write batches left the lag hold | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
-| netlist of 517,676 cells, `make gate` | this release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
-| netlist of 462,360 cells, `make gate` | start of this release | 748 | 364 | 1,159 | not logged | 31 min | pass |
-| reduced RTL, `make gate` | start of this release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
+| reduced RTL, two initial states, `make gate` | previous release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
+| netlist of 513,604 cells, `make gate` | the previous release, before urgent write batches left the lag hold | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
+| netlist of 517,676 cells, `make gate` | the previous release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
+| netlist of 462,360 cells, `make gate` | start of the previous release | 748 | 364 | 1,159 | not logged | 31 min | pass |
+| reduced RTL, `make gate` | start of the previous release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-The netlist of this release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from the
+The netlist of the previous release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from the
 RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
 tests passed. The netlist issued the same commands in the same cycles as both RTL runs (`test_netlist_matches_rtl`),
 and the reset test saw every control output known (85 s). The RTL half of `make gate` (`test_reduced_rtl`, both
 initial states) was then run on the final RTL, and its command logs are identical to the netlist's, so the exemption
-changed no command of this traffic. An earlier netlist of this release, synthesized before the floor's row-miss
+changed no command of this traffic. An earlier netlist of the previous release, synthesized before the floor's row-miss
 urgency was removed from the accounting unit, had already matched the final RTL in every cycle, so that rule changed
-no command of this traffic. The netlist of the start of this release passed the same tests except the two
+no command of this traffic. The netlist of the start of the previous release passed the same tests except the two
 comparisons, which did not exist then. Icarus needs about 4.5 GB to compile a netlist of this size.
 
 The difference between the netlist's 1,159 bursts and its RTL's 1,170 lies in the RTL, which gave no single burst
 count. The unused nibbles of the write queue's progress count were not held at zero in the reduced build, so the
 count of writes that can make progress, and with it the start of write batches, followed the initial state. We ran
-the RTL half of `make gate` on a scratch checkout of the start of this release from nine initial states (seven
+the RTL half of `make gate` on a scratch checkout of the start of the previous release from nine initial states (seven
 random, all zeros and all ones). Every run had the same 748 reads and 364 writes and ended bring-up in the same
 cycle, but the runs issued 1,158 to 1,176 bursts and their last command fell between cycles 3,485 and 4,285. The
 first difference is in cycle 523, where one initial state starts a write batch and another keeps reading. Because
 bring-up does not move, the 1,560 ns by which the netlist was recorded as earlier were most likely measured at the
-end of its run. The same checkout with the unused nibbles held at zero, as in this release, gave the same commands
+end of its run. The same checkout with the unused nibbles held at zero, as in the previous release, gave the same commands
 in every cycle from four initial states (1,158 bursts). The old netlist was not simulated again, so its 1,159
 bursts have not been traced to a particular value of those nibbles.
 
@@ -533,10 +531,9 @@ Targets:
 - The random-read case of 68.1% with a random partition per read was not reproduced. Sweeps of 300 and 60 traffic
   seeds on the RTL before the lag-hold changes gave 71.6% at the lowest, and `test_throughput_random_partitions`
   keeps the three lowest seeds.
-- The whole design's `make synth` run took the RTL of the previous release, before the floor's row-miss urgency
-  was removed from the accounting unit and before urgent write batches left the lag hold, and no unit changed in
-  this release (scheduler, accounting unit, queues, refresh unit, front end, register crossing) was synthesized
-  again. Their figures under Synthesis are of the earlier RTL. The accounting unit's 2 x LAG stop and floor compare
+- The whole design's `make synth` run (+652 ps, 1,022,253 cells) took the final RTL of the previous release, and no
+  unit changed in this release (scheduler, accounting unit, queues, refresh unit, front end, register crossing) was
+  synthesized again. Their figures under Synthesis are of the earlier RTL. The accounting unit's 2 x LAG stop and floor compare
   and the scheduler's idle-lane flops, phase flop and auto-precharge gate add logic to S1a and to the accounting
   clamp that no synthesis run has timed.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
@@ -544,7 +541,8 @@ Targets:
   accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
-- Layout (`make pnr`) has finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
+- No layout or gate-level run was made on this release's RTL. On the previous release's RTL, layout (`make pnr`)
+  finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
   queue, the scrub unit and the ECC error log, all with port delays from the clock port, and the ECC encoder with
   port delays from a flop's clock, which misses hold at BC by 2.3 ps on one output path. The front end, the write
   queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order`, the refresh unit and the smaller units have not
@@ -602,9 +600,8 @@ Design:
 
 Verification:
 
-- `make ci` time misses the aim of half an hour on eight cores: 52 minutes for the final `.ci/run` on six shared
-  cores. On two cores it took 83 minutes before the last tests of this release were added, and the final state's
-  two-core time is an estimate of about 90 minutes, not a measurement (see Running the checks).
+- `.ci/run` took 32 minutes on six cores and 85 minutes on two, against the aims of half an hour on eight cores and
+  about 90 minutes on two (see Running the checks). Eight cores were not measured.
 - Formal: the progress bounds are bounded under a fair environment. The oldest-first pick is proved for the read
   queue's column path only, through a copy of the scheduler's glue between the select and pick units, with the
   grant inputs free.
