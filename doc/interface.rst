@@ -436,9 +436,15 @@ Requests are served first-ready and oldest-first within the partition order of P
 are visible at the slot interface, and tests may rely on them.
 
 - In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
-  command to it and no queued request for that row. The precharge is decided 5 cycles before it issues, so a request
-  for the row accepted in those 5 cycles does not keep it open. In auto-precharge mode a RD or WR carries auto-precharge when no
+  command to it and no queued request for that row. The precharge is decided from the queues a few cycles before it
+  issues, so a request for the row accepted in the 6 cycles before the PRE does not keep it open. A read counts from
+  its AR handshake and a write from the later of its AW and first W handshakes. A request held at the head of its
+  channel counts from the cycle it takes its entry. In auto-precharge mode a RD or WR carries auto-precharge when no
   other queued request targets the same row.
+- Two kinds of write are seen later. A write that waits in the front end's install stage, which happens only in
+  cycles in which the write queue merges a fill, adds one cycle to the 6 for each cycle it waits there. A partial
+  write that takes a new entry is seen only through its fill read. Its figure is 7 cycles when the fill is queued at
+  once, and it grows by each cycle the fill waits behind other fills or while its partition is capped or ACT-limited.
 - Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
   that bank waited, the bank takes no further column command until it has been precharged. A column command that
   was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP. HIT_CAP must lie
