@@ -215,6 +215,13 @@ wait on rows opened for reads from waiting for the grants to lapse. A write's gr
 so a read never waits through a read phase for a write's row. A read's grants survive a write batch, which is the
 case the protection was built for.
 
+A bank's idle timer counts only cycles with no column command, no queued hit and no queued miss of a partition that
+is not capped. The misses come from a third S1a summary per queue (``bank_miss_any_s1a``), which unlike the miss
+summary of the hit streak ignores the direction. A read miss that waits through a write batch, or a write miss through
+a read phase, therefore keeps the row open and later closes it with its own PRE. An idle precharge would close it
+uncharged, and partitions that spread their rows over many banks would then pay for fewer of their row misses than
+one that keeps a few banks busy.
+
 The bank unit gives urgent reads a PRE flag of their own (``bank_pre_ok_urgent_read``), in which a row protected
 for a read of a partition that is not urgent does not count. Such a read's RD goes only when its partition comes
 first in the column pick, so under saturating traffic the grant often ran to its lapse while the urgent read

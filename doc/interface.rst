@@ -436,9 +436,11 @@ Requests are served first-ready and oldest-first within the partition order of P
 are visible at the slot interface, and tests may rely on them.
 
 - In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
-  command to it and no queued request for that row. The precharge is decided 5 cycles before it issues, so a request
-  for the row accepted in those 5 cycles does not keep it open. In auto-precharge mode a RD or WR carries auto-precharge when no
-  other queued request targets the same row.
+  command to it and no queued request for that row or, from a partition that is not capped, for another row of the
+  bank. Such a request closes the row with its own PRE, in its own direction, and that PRE is charged to it (see
+  Partition accounting). The precharge is decided 5 cycles before it issues, so a request accepted in those 5 cycles
+  does not keep the row open. In auto-precharge mode a RD or WR carries auto-precharge when no other queued request
+  targets the same row.
 - Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
   that bank waited, the bank takes no further column command until it has been precharged. A column command that
   was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP. HIT_CAP must lie

@@ -31,6 +31,7 @@ module qdc_sched_bank
     input  logic            [NUM_BANK-1:0] rq_bank_hit_multi_s1a_i,
     input  logic            [NUM_BANK-1:0] wq_bank_hit_any_s1a_i,
     input  logic            [NUM_BANK-1:0] wq_bank_hit_multi_s1a_i,
+    input  logic            [NUM_BANK-1:0] bank_miss_any_s1a_i,
     output logic            [NUM_BANK-1:0] bank_rd_ok_o,
     output logic            [NUM_BANK-1:0] bank_wr_ok_o,
     output logic            [NUM_BANK-1:0] bank_act_ok_o,
@@ -377,6 +378,8 @@ module qdc_sched_bank
   end
 
   // IDLE TIMER
+  // A request for another row of the bank stops the count, in either direction. It closes the
+  // row with its own PRE, which is charged, where an idle precharge would give it the PRE free.
   logic [IDLE_W-1:0] idle_q[NUM_BANK];
   logic [NUM_BANK-1:0] bank_hit_any;
   logic [NUM_BANK-1:0] bank_idle;
@@ -387,7 +390,8 @@ module qdc_sched_bank
     logic idle_clear;
     logic idle_step;
 
-    assign idle_clear = !tc_bank_state_i[b].open || issue_col_bank[b] || bank_hit_any[b];
+    assign idle_clear = !tc_bank_state_i[b].open || issue_col_bank[b] || bank_hit_any[b]
+        || bank_miss_any_s1a_i[b];
     assign idle_step = idle_q[b] != '1;
     assign bank_idle[b] = (idle_timeout_i != '0)
         && (idle_q[b] >= idle_timeout_i) && !idle_clear

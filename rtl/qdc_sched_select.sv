@@ -44,6 +44,7 @@ module qdc_sched_select
     output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
+    output logic             [NUM_BANK-1:0] bank_miss_any_s1a_o,  // either direction, not capped
     output logic                            row_has_s1a_o,
     output logic                            free_work_s1a_o,
     output logic                            protected_work_s1a_o,
@@ -280,11 +281,13 @@ module qdc_sched_select
   logic [NUM_BANK-1:0] hit_live_rows       [DEPTH];
   logic [NUM_BANK-1:0] hit_urgent_rows     [DEPTH];
   logic [NUM_BANK-1:0] miss_rows           [DEPTH];
+  logic [NUM_BANK-1:0] miss_any_rows       [DEPTH];
   logic [NUM_BANK-1:0] bank_hit_live;
   logic [NUM_BANK-1:0] bank_urgent;
   logic [NUM_BANK-1:0] bank_miss;
   logic [NUM_BANK-1:0] bank_hit_any;
   logic [NUM_BANK-1:0] bank_hit_multi;
+  logic [NUM_BANK-1:0] bank_miss_any;
 
   // Only the single-entry sets are needed here.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -298,14 +301,17 @@ module qdc_sched_select
       hit_live_rows[j]   = hit_live[j] ? bank_onehot[j] : '0;
       hit_urgent_rows[j] = (hit_live[j] && urgent[j]) ? bank_onehot[j] : '0;
       miss_rows[j]       = miss_live[j] ? bank_onehot[j] : '0;
+      miss_any_rows[j]   = (entry_valid[j] && !entry_i[j].hit && !capped[j]) ? bank_onehot[j] : '0;
     end
   end
 
   // Hits of urgent partitions alone hold an urgent partition's PRE.
   always_comb begin
-    bank_urgent = '0;
+    bank_urgent   = '0;
+    bank_miss_any = '0;
     for (int j = 0; j < DEPTH; j++) begin
-      bank_urgent |= hit_urgent_rows[j];
+      bank_urgent   |= hit_urgent_rows[j];
+      bank_miss_any |= miss_any_rows[j];
     end
   end
 
@@ -385,6 +391,7 @@ module qdc_sched_select
       bank_miss_s1a_o <= '0;
       bank_hit_any_s1a_o <= '0;
       bank_hit_multi_s1a_o <= '0;
+      bank_miss_any_s1a_o <= '0;
       row_has_s1a_o <= 1'b0;
       free_work_s1a_o <= 1'b0;
       protected_work_s1a_o <= 1'b0;
@@ -403,6 +410,7 @@ module qdc_sched_select
       bank_miss_s1a_o <= bank_miss;
       bank_hit_any_s1a_o <= bank_hit_any;
       bank_hit_multi_s1a_o <= bank_hit_multi;
+      bank_miss_any_s1a_o <= bank_miss_any;
       row_has_s1a_o <= row_has;
       free_work_s1a_o <= |work_free;
       protected_work_s1a_o <= |work_protected;

@@ -175,11 +175,13 @@ module qdc_scheduler
   logic [NUM_BANK-1:0] rq_bank_miss_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_any_s1a;
   logic [NUM_BANK-1:0] rq_bank_hit_multi_s1a;
+  logic [NUM_BANK-1:0] rq_bank_miss_any_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_live_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_urgent_s1a;
   logic [NUM_BANK-1:0] wq_bank_miss_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_any_s1a;
   logic [NUM_BANK-1:0] wq_bank_hit_multi_s1a;
+  logic [NUM_BANK-1:0] wq_bank_miss_any_s1a;
 
   qdc_sched_bank u_bank (
       .clk_i                    (clk_i),
@@ -205,6 +207,7 @@ module qdc_scheduler
       .rq_bank_hit_multi_s1a_i  (rq_bank_hit_multi_s1a),
       .wq_bank_hit_any_s1a_i    (wq_bank_hit_any_s1a),
       .wq_bank_hit_multi_s1a_i  (wq_bank_hit_multi_s1a),
+      .bank_miss_any_s1a_i      (rq_bank_miss_any_s1a | wq_bank_miss_any_s1a),
       .bank_rd_ok_o             (bank_rd_ok),
       .bank_wr_ok_o             (bank_wr_ok),
       .bank_act_ok_o            (bank_act_ok),
@@ -303,6 +306,7 @@ module qdc_scheduler
       .bank_miss_s1a_o       (rq_bank_miss_s1a),
       .bank_hit_any_s1a_o    (rq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o  (rq_bank_hit_multi_s1a),
+      .bank_miss_any_s1a_o   (rq_bank_miss_any_s1a),
       .row_has_s1a_o         (rq_row_has_s1a),
       .free_work_s1a_o       (rq_free_work_s1a),
       .protected_work_s1a_o  (rq_protected_work_s1a),
@@ -357,6 +361,7 @@ module qdc_scheduler
       .bank_miss_s1a_o       (wq_bank_miss_s1a),
       .bank_hit_any_s1a_o    (wq_bank_hit_any_s1a),
       .bank_hit_multi_s1a_o  (wq_bank_hit_multi_s1a),
+      .bank_miss_any_s1a_o   (wq_bank_miss_any_s1a),
       .row_has_s1a_o         (wq_row_has_s1a),
       .free_work_s1a_o       (wq_free_work_s1a),
       .protected_work_s1a_o  (wq_protected_work_s1a),
