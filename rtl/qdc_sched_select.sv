@@ -307,10 +307,16 @@ module qdc_sched_select
 
   // Hits of urgent partitions alone hold an urgent partition's PRE.
   always_comb begin
-    bank_urgent   = '0;
+    bank_urgent = '0;
+    for (int j = 0; j < DEPTH; j++) begin
+      bank_urgent |= hit_urgent_rows[j];
+    end
+  end
+
+  // Misses of either direction, for the idle timer
+  always_comb begin
     bank_miss_any = '0;
     for (int j = 0; j < DEPTH; j++) begin
-      bank_urgent   |= hit_urgent_rows[j];
       bank_miss_any |= miss_any_rows[j];
     end
   end
