@@ -67,7 +67,7 @@ test_frontend: ``test_reads_after_phy_fatal``                           queued a
 test_frontend: ``test_capped_read_credit_after_phy_fatal``              a capped partition's read credit after the error
 test_frontend: ``test_error_reads_within_reserves``                     error reads count against their partition's reserve
 test_partition: ``test_fairness_conflict_*``                            weights 4:3:2:1 with row conflicts on one partition, target within 5%
-test_partition: ``test_fairness_one_bank_group_*``                      weights 4:3:2:1 with the weight-4 partition's conflicts in the four banks of one bank group of one rank, 75% reads, and reads only with every one of its requests a row miss, shares from the trace and the DRAM_TIME counters
+test_partition: ``test_fairness_one_bank_group_*``                      weights 4:3:2:1 with one partition's conflicts in the four banks of one bank group of one rank and shares from the trace and the DRAM_TIME counters, for the weight-4 partition with 75% reads and with reads only and every one of its requests a row miss, and for the weight-1 partition with 75% reads on a fixed list of traffic seeds separated by core resets
 test_partition: ``test_fairness_weights_6_2_2_2``                       equal reserves and no conflicting partition, the weight-6 partition within 5% of half the DRAM time
 test_partition: ``test_isolation_*_refresh``                            p99 latency of a 10% reader beside 15 saturating partitions, its floor sized from its demand, and what its slowest reads waited for, both refresh modes
 test_partition: ``test_isolation_priority_reader_*``                    the same with every reserve 0, a reader on IDs 0 to 3 presented ahead of the others, uniform lines for all, and a hammer on two adjacent rows, in both refresh modes and with reads only

@@ -45,6 +45,7 @@ TESTS = {
         "test_fairness_conflict_on_weight_1",
         "test_fairness_one_bank_group_on_weight_4",
         "test_fairness_one_bank_group_misses_reads_only",
+        "test_fairness_one_bank_group_on_weight_1",
         "test_fairness_weights_6_2_2_2",
         "test_isolation_same_bank_refresh",
         "test_isolation_all_bank_refresh",

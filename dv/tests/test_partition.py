@@ -84,12 +84,23 @@ def record_bound(name, value, bound, asserted=True):
 # BRING-UP
 
 
-async def bring_up(dut, parts=None, acct=None, config=None, same_bank=False, seed=SEED):
-    """Bring-up with the accounting registers and every PART_CFG written and committed before CTRL.ENABLE."""
-    env = TopEnv(dut, config or Config(), seed)
+async def bring_up(dut, parts=None, acct=None, config=None, same_bank=False, seed=SEED, env=None):
+    """Bring-up with the accounting registers and every PART_CFG written and committed before CTRL.ENABLE.
+
+    Given a drained env, the controller is reset and brought up again with that env's configuration.
+    """
+    fresh = env is None
+    env = env or TopEnv(dut, config or Config(), seed)
     env.acct = acct or AcctCfg()
     env.parts = parts or [PartCfg() for _ in range(NUM_PART)]
-    await env.start()
+    if fresh:
+        await env.start()
+    else:
+        await env.core_reset()
+        # The model keeps its lines because the DRAM keeps its data. The charge model replays every handshake and
+        # command from an idle controller, so both lists restart here.
+        env.accepted.clear()
+        env.device.trace.clear()
     for addr, data in env.config.register_writes() + env.acct.register_writes():
         await env.reg_write(addr, data)
     await write_parts(env, env.parts)
@@ -102,8 +113,9 @@ async def bring_up(dut, parts=None, acct=None, config=None, same_bank=False, see
         assert env.cycle - start_cycle < 4000, "STATUS.INIT_DONE not set 4000 cycles after CTRL.ENABLE"
     env.init_cycle = env.cycle
     env.last_progress = env.cycle
-    env.stream_map = {}
-    env.use_streams(env.stream_map)
+    if fresh:
+        env.stream_map = {}
+        env.use_streams(env.stream_map)
     return env
 
 
@@ -349,8 +361,8 @@ def two_column_rows(env, rng, part, bank_groups, write_share):
     return PartitionStream(make)
 
 
-def one_bank_group_conflicts(env, rng, part, write_share, all_misses=False):
-    """Rank 0, bank group 0, its four banks. Each request takes one column of a row drawn from 32 random rows, or,
+def one_bank_group_conflicts(env, rng, part, write_share, all_misses=False, bank_group=0):
+    """Rank 0, one bank group, its four banks. Each request takes one column of a row drawn from 32 random rows, or,
     with all_misses, the next row of its bank, so that no two requests of a bank share a row."""
     rows = [part * ROWS_PER_PART + row for row in rng.sample(range(ROWS_PER_PART), 32)]
     next_row = [0] * 4
@@ -362,7 +374,7 @@ def one_bank_group_conflicts(env, rng, part, write_share, all_misses=False):
             next_row[bank] = (next_row[bank] + 1) % ROWS_PER_PART
         else:
             row = rng.choice(rows)
-        line = line_addr(env.config.encode(0, 0, bank, row, rng.randrange(128)))
+        line = line_addr(env.config.encode(0, bank_group, bank, row, rng.randrange(128)))
         rid = 16 * part + rng.randrange(16)
         if rng.random() < write_share:
             request = env.new_request(True, line, rid=rid, part=part, data=rng.randbytes(64))
@@ -384,14 +396,17 @@ async def dram_time_counters(env, parts):
     return values
 
 
-async def shares_over_span(dut, name, weights, make_streams, seed_offset):
-    """Saturating partitions with RESERVE 15 each, shares of DRAM time over one span after warm-up."""
+async def shares_over_span(dut, name, weights, make_streams, seed_offset, env=None):
+    """Saturating partitions with RESERVE 15 each, shares of DRAM time over one span after warm-up.
+
+    Returns the verdict and the env, which a later call can take to run again after a core reset.
+    """
     rng = random.Random(SEED + 900 + seed_offset)
     parts = [PartCfg() for _ in range(NUM_PART)]
     for part, weight in weights.items():
         parts[part].weight = weight
         parts[part].reserve = 15
-    env = await bring_up(dut, parts, config=Config(timing=Timing(postpone_max=1)))
+    env = await bring_up(dut, parts, config=Config(timing=Timing(postpone_max=1)), env=env)
     for part, stream in make_streams(env, rng).items():
         env.stream_map[part] = stream
     await run_until(env, env.cycle + FAIRNESS_WARMUP)
@@ -426,17 +441,20 @@ async def shares_over_span(dut, name, weights, make_streams, seed_offset):
     passed = True
     for part, share in ideal_shares(weights).items():
         passed &= record_band(f"{name}_p{part}", usage[part] / total, share, FAIRNESS_TOLERANCE * share)
-    return passed
+    return passed, env
 
 
 OWN_BANK_GROUPS = {0: [0, 1], 1: [2, 3], 2: [4, 5], 3: [6, 7]}
 
 
-def conflicts_beside_pairs(write_share, all_misses=False):
+def conflicts_beside_pairs(write_share, all_misses=False, conflict_part=0, bank_group=0):
     def make(env, rng):
-        streams = {0: one_bank_group_conflicts(env, rng, 0, write_share, all_misses)}
-        for part in (1, 2, 3):
-            streams[part] = two_column_rows(env, rng, part, OWN_BANK_GROUPS[part], write_share)
+        streams = {}
+        for part in range(4):
+            if part == conflict_part:
+                streams[part] = one_bank_group_conflicts(env, rng, part, write_share, all_misses, bank_group)
+            else:
+                streams[part] = two_column_rows(env, rng, part, OWN_BANK_GROUPS[part], write_share)
         return streams
 
     return make
@@ -445,17 +463,37 @@ def conflicts_beside_pairs(write_share, all_misses=False):
 @cocotb.test()
 async def test_fairness_one_bank_group_on_weight_4(dut):
     """Partition 0 confines its row conflicts to bank group 0 of rank 0, with 75% reads on every partition."""
-    passed = await shares_over_span(dut, "one_bank_group_w4", {0: 4, 1: 3, 2: 2, 3: 1},
-                                    conflicts_beside_pairs(0.25), 0)
+    passed, _ = await shares_over_span(dut, "one_bank_group_w4", {0: 4, 1: 3, 2: 2, 3: 1},
+                                       conflicts_beside_pairs(0.25), 0)
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
 
 
 @cocotb.test()
 async def test_fairness_one_bank_group_misses_reads_only(dut):
     """As above with reads only, and every request of partition 0 a row miss."""
-    passed = await shares_over_span(dut, "one_bank_group_misses_w4", {0: 4, 1: 3, 2: 2, 3: 1},
-                                    conflicts_beside_pairs(0, all_misses=True), 1)
+    passed, _ = await shares_over_span(dut, "one_bank_group_misses_w4", {0: 4, 1: 3, 2: 2, 3: 1},
+                                       conflicts_beside_pairs(0, all_misses=True), 1)
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
+
+
+# Traffic seeds run back to back, each after a core reset and a new bring-up. They gave partition 3 its three
+# lowest shares of seeds 0 to 29, each run alone.
+ONE_BANK_GROUP_W1_SEEDS = (29, 3, 22)
+
+
+@cocotb.test()
+async def test_fairness_one_bank_group_on_weight_1(dut):
+    """Partition 3 confines its row conflicts to bank group 6 of rank 0, with 75% reads on every partition."""
+    env = None
+    missed = []
+    for traffic_seed in ONE_BANK_GROUP_W1_SEEDS:
+        streams = conflicts_beside_pairs(0.25, conflict_part=3, bank_group=6)
+        passed, env = await shares_over_span(dut, f"one_bank_group_w1_seed{traffic_seed}", {0: 4, 1: 3, 2: 2, 3: 1},
+                                             streams, 100 + traffic_seed, env)
+        if not passed:
+            missed.append(traffic_seed)
+    assert not missed, f"a partition's share of DRAM time is off its weighted share by more than 5% on traffic " \
+        f"seeds {missed}"
 
 
 @cocotb.test()
@@ -465,7 +503,7 @@ async def test_fairness_weights_6_2_2_2(dut):
     def make(env, rng):
         return {part: two_column_rows(env, rng, part, OWN_BANK_GROUPS[part], 0.25) for part in range(4)}
 
-    passed = await shares_over_span(dut, "weights_6_2_2_2", {0: 6, 1: 2, 2: 2, 3: 2}, make, 2)
+    passed, _ = await shares_over_span(dut, "weights_6_2_2_2", {0: 6, 1: 2, 2: 2, 3: 2}, make, 2)
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
 
 

@@ -166,12 +166,20 @@ confines the weight-4 partition's conflicts to the four banks of one bank group 
 `test_fairness_one_bank_group_misses_reads_only` does so with reads only and every request of that partition a row
 miss. `test_fairness_weights_6_2_2_2` weights four partitions with equal reserves of 15 and no conflicting partition.
 
+`test_fairness_one_bank_group_on_weight_1` puts the conflicts on the weight-1 partition, in bank group 6 of rank 0,
+with 75% reads. It runs traffic seeds 29, 3 and 22 back to back, separated by a core reset and a new bring-up. These
+gave the weight-1 partition its three lowest shares (0.0978 to 0.0980) in a sweep of traffic seeds 0 to 29, each run
+alone on this release's RTL. No seed of the sweep left its band, but the weight-1 partition got less than 0.100 on 24
+of the 30 seeds and the weight-4 partition 0.398 to 0.402. Its row below comes from a run of that test alone on the
+same RTL.
+
 | test | target | measured |
 |---|---|---|
 | conflicts on the weight-4 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.399/0.399, 0.302/0.301, 0.199/0.201, 0.101/0.100 |
 | conflicts on the weight-1 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.400/0.401, 0.301/0.300, 0.199/0.199, 0.100/0.100 |
 | conflicts in one bank group of one rank, 75% reads | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.388, 0.306, 0.205, 0.101 |
 | the same, reads only and all row misses | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.389, 0.305, 0.206, 0.101 |
+| conflicts of the weight-1 partition in one bank group of one rank (seeds 29, 3, 22) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.402/0.402/0.401, 0.301/0.300/0.299, 0.199/0.200/0.199, 0.098/0.098/0.100 |
 | weights 6:2:2:2 | 0.500, 0.167, 0.167, 0.167, each within 5% | 0.473, 0.176, 0.175, 0.175 (missed) |
 
 The isolation tests measure the 99th percentile read latency of a partition reading random lines at 10% of peak
