@@ -219,9 +219,9 @@ RV-20  An RFMab starts while a bank set of its rank owes a     high     An RFM g
 RV-21  RH_CFG written with reserved bits set (0xFFFF). The     low      RH_THRESHOLD is the 14-bit field [13:0], and only    unit: ``slave_errors`` (regs); top:
        range check took 16 bits of write data and refused the           its lower bound of 2 is checked.                     ``test_rh_cfg_reserved_bits``
        write with PSLVERR.
-RV-23  Weights 4:3:2:1, partition 3 sends only row conflicts   medium   The idle timer also waits on a queued request for    top:
-       to one bank group of rank 0, partitions 0 to 2                   another row of the bank, in either direction, from a ``test_fairness_one_bank_group_on_weight_1``
-       two-column rows in bank groups of their own, 75% reads.          partition that is not capped. That request closes
+RV-22  Weights 4:3:2:1, partition 3 sends only row conflicts   medium   The idle timer also waits on a queued request for    top:
+       to one bank group of rank 0, partitions 0 to 2                   another row of the bank, in either direction, from a ``test_fairness_one_bank_group_on_weight_1``,
+       two-column rows in bank groups of their own, 75% reads.          partition that is not capped. That request closes    ``test_fairness_weights_6_2_2_2``
        An idle precharge, charged to no partition, closed rows          the row with its own PRE, which is charged.
        for misses that had waited through a write batch or a
        read phase. Partitions 0 to 2 got about 7% of their
