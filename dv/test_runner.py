@@ -211,10 +211,9 @@ INITIAL_STATES = [SEED + 1, SEED + 2, SEED + 3]
 
 # Failing tests kept in the suite; each is a line of the README's known-issues list.
 KNOWN_ISSUES = {
-    "test_fairness_weights_6_2_2_2": "weights 6:2:2:2 give the weight-6 partition 0.473 on seed 1, against 0.475 to 0.525",
-    "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 116 cycles against 96.2",
+    "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 124 cycles against 96.2",
     "test_isolation_priority_reader_all_bank":
-        "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 140 cycles against 94.8",
+        "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -476,8 +476,7 @@ async def test_fairness_one_bank_group_misses_reads_only(dut):
     assert passed, "a partition's share of DRAM time is off its weighted share by more than 5%"
 
 
-# Traffic seeds run back to back, each after a core reset and a new bring-up. They gave partition 3 its three
-# lowest shares of seeds 0 to 29, each run alone.
+# Traffic seeds run back to back, each after a core reset and a new bring-up
 ONE_BANK_GROUP_W1_SEEDS = (29, 3, 22)
 
 

@@ -113,7 +113,8 @@ most four (`JOBS`, `COVERAGE_JOBS`, `FORMAL_JOBS` and `MUTANT_JOBS` override the
 share one pytest run, longest first after `scripts/test_times.tsv`, and the top-level model is built by a test of its
 own, which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
 build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The present table
-comes from a `make test` run of this release's RTL on seven jobs, without coverage, and a fresh top-level build. The
+comes from a `make test` run on seven jobs, without coverage, and a fresh top-level build, made before
+`test_fairness_one_bank_group_on_weight_1` was added. A test missing from the table starts first. The
 models are compiled
 at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in `dv/top_access.vlt`.
 `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache packages first. A test
@@ -148,15 +149,15 @@ The throughput tests (`test_throughput_*`) count data-bus bursts over a 3,000-cy
 warm-up, with all-bank refresh at the reference tREFI and a postponement budget of one. Each also counts the REFabs
 of each rank inside the window and requires the two that the window owes at these settings.
 `test_throughput_random_partitions` gives every read a random AxUSER partition and runs three traffic seeds back to
-back (27, 92 and 118), the lowest that a sweep of 300 seeds found on the RTL before the lag-hold changes of this
-release, where they gave 73.4%, 78.6% and 77.9%. No seed of that sweep fell below 70%.
+back (27, 92 and 118), the lowest that a sweep of 300 seeds found on the RTL before the lag-hold changes, where
+they gave 73.4%, 78.6% and 77.9%. No seed of that sweep fell below 70%.
 
 | traffic | target | measured |
 |---|---|---|
-| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 81.9% |
-| the same with a random partition per read, three traffic seeds | 70% on each | 77.1%, 81.5%, 79.9% |
+| uniformly random 64-byte reads over both ranks, refresh included | 70% of peak data-bus beats | 81.1% |
+| the same with a random partition per read, three traffic seeds | 70% on each | 74.4%, 81.8%, 80.2% |
 | sequential reads on one ID | 90% | 92.4% |
-| random 2:1 read-to-write | 60% | 67.2% |
+| random 2:1 read-to-write | 60% | 67.5% |
 
 The fairness tests run four saturating partitions and compute each partition's DRAM time from the trace over
 20,000-cycle spans after warm-up, with ACCT_LAG at its reset value of 512, and cross-check it against the DRAM_TIME
@@ -167,20 +168,19 @@ confines the weight-4 partition's conflicts to the four banks of one bank group 
 miss. `test_fairness_weights_6_2_2_2` weights four partitions with equal reserves of 15 and no conflicting partition.
 
 `test_fairness_one_bank_group_on_weight_1` puts the conflicts on the weight-1 partition, in bank group 6 of rank 0,
-with 75% reads. It runs traffic seeds 29, 3 and 22 back to back, separated by a core reset and a new bring-up. These
-gave the weight-1 partition its three lowest shares (0.0978 to 0.0980) in a sweep of traffic seeds 0 to 29, each run
-alone on this release's RTL. No seed of the sweep left its band, but the weight-1 partition got less than 0.100 on 24
-of the 30 seeds and the weight-4 partition 0.398 to 0.402. Its row below comes from a run of that test alone on the
-same RTL.
+with 75% reads, and runs traffic seeds 29, 3 and 22 back to back, separated by a core reset and a new bring-up.
+These seeds gave the weight-1 partition its lowest shares (0.0978 to 0.0980) in a sweep of seeds 0 to 29 while
+idle-timeout precharges could close rows for queued misses. That sweep stayed in band, with the weight-1 partition
+below 0.100 on 24 of the 30 seeds.
 
 | test | target | measured |
 |---|---|---|
-| conflicts on the weight-4 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.399/0.399, 0.302/0.301, 0.199/0.201, 0.101/0.100 |
-| conflicts on the weight-1 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.400/0.401, 0.301/0.300, 0.199/0.199, 0.100/0.100 |
-| conflicts in one bank group of one rank, 75% reads | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.388, 0.306, 0.205, 0.101 |
-| the same, reads only and all row misses | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.389, 0.305, 0.206, 0.101 |
-| conflicts of the weight-1 partition in one bank group of one rank (seeds 29, 3, 22) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.402/0.402/0.401, 0.301/0.300/0.299, 0.199/0.200/0.199, 0.098/0.098/0.100 |
-| weights 6:2:2:2 | 0.500, 0.167, 0.167, 0.167, each within 5% | 0.473, 0.176, 0.175, 0.175 (missed) |
+| conflicts on the weight-4 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.398/0.400, 0.303/0.301, 0.199/0.200, 0.100/0.099 |
+| conflicts on the weight-1 partition (spans 1, 2) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.400/0.402, 0.300/0.301, 0.199/0.199, 0.101/0.098 |
+| conflicts of the weight-4 partition in one bank group of one rank, 75% reads | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.389, 0.306, 0.203, 0.101 |
+| the same, reads only and all row misses | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.398, 0.301, 0.201, 0.100 |
+| conflicts of the weight-1 partition in one bank group of one rank (seeds 29, 3, 22) | 0.40, 0.30, 0.20, 0.10, each within 5% | 0.400/0.399/0.399, 0.299/0.300/0.300, 0.200/0.200/0.200, 0.101/0.102/0.101 |
+| weights 6:2:2:2 | 0.500, 0.167, 0.167, 0.167, each within 5% | 0.492, 0.169, 0.169, 0.169 |
 
 The isolation tests measure the 99th percentile read latency of a partition reading random lines at 10% of peak
 while the other 15 saturate, one of them hammering two rows, against three times its mean latency with the others
@@ -193,15 +193,14 @@ and full-line writes (reads only in `_reads_only`).
 
 | test | refresh | target (3 x idle mean) | measured |
 |---|---|---|---|
-| `test_isolation_same_bank_refresh` | same-bank | 83.5 cycles | 62 |
-| `test_isolation_priority_reader_same_bank` | same-bank | 87.8 | 78 |
-| `test_isolation_priority_reader_reads_only` | same-bank | 86.4 | 67 |
-| `test_isolation_all_bank_refresh` | all-bank | 96.2 | 116 (missed) |
-| `test_isolation_priority_reader_all_bank` | all-bank | 94.8 | 140 (missed) |
+| `test_isolation_same_bank_refresh` | same-bank | 83.5 cycles | 69 |
+| `test_isolation_priority_reader_same_bank` | same-bank | 87.8 | 71 |
+| `test_isolation_priority_reader_reads_only` | same-bank | 86.4 | 69 |
+| `test_isolation_all_bank_refresh` | all-bank | 96.2 | 124 (missed) |
+| `test_isolation_priority_reader_all_bank` | all-bank | 94.8 | 141 (missed) |
 
-In `test_isolation_priority_reader_same_bank` the 12 reads above the 99th percentile waited 79 to 136 cycles, each
-through a write batch of 6 to 16 WRs, and most also through a REFsb of their bank or behind another partition's row
-in it. A batch sends its minimum of WRs before an urgent read can end it. An urgent read opens its row during a
+In `test_isolation_priority_reader_same_bank` each of the 14 reads above the 99th percentile waited through a write
+batch, 9 of them also through a refresh or RFM of their bank and 10 behind another partition's row in it. A batch sends its minimum of WRs before an urgent read can end it. An urgent read opens its row during a
 batch, and it may close a row protected for another partition's read when that partition is not urgent. In all-bank mode about one read in ten meets a REFab of its rank, which closes every bank of
 the rank for tRFC (767 clocks, 96 cycles, at the reset timing), so more than 1% of the reads wait out most of a
 refresh.
@@ -522,17 +521,19 @@ bursts have not been traced to a particular value of those nibbles.
 
 Targets:
 
-- Isolation with all-bank refresh is missed: the 10% reader's p99 is 116 cycles against 96.2 in
-  `test_isolation_all_bank_refresh` and 140 against 94.8 in `test_isolation_priority_reader_all_bank`. About one read
+- Isolation with all-bank refresh is missed: the 10% reader's p99 is 124 cycles against 96.2 in
+  `test_isolation_all_bank_refresh` and 141 against 94.8 in `test_isolation_priority_reader_all_bank`. About one read
   in ten meets a REFab of its rank, which closes the rank for tRFC (96 cycles at the reset timing), so the slowest
   reads wait out most of a refresh whatever the scheduling. Same-bank refresh meets the target in all three
   same-bank tests. Two attempts at the scheduler moved the all-bank figures (149 to 133 with urgent reads opening
   their rows during write batches, then 141 with urgent reads closing rows protected for non-urgent partitions, on
-  the branch before the lag-hold changes). Both tests are listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
-- `test_fairness_weights_6_2_2_2` misses on seed 1: the weight-6 partition gets 0.473 against 0.475 to 0.525, and
-  the others 0.175 to 0.176 against 0.158 to 0.175. The same test gives 0.491 on seed 2, and 0.486 on seed 1 with
-  the lag-hold and write-batch changes alone, before the partition-limit and isolation changes merged. The cause of
-  the 0.013 difference was not traced. Listed in `KNOWN_ISSUES`.
+  the branch before the lag-hold changes). The idle timer's wait on queued row misses moved them from 116 and 140 to
+  124 and 141. Both tests are listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
+- A p99 of 87 to 94 cycles with same-bank refresh and the others writing (every reserve 0, FLOOR_PCT 30) was not
+  reproduced. On the RTL before the idle timer waited on row misses, 56 traffic seeds of the
+  `test_isolation_priority_reader_same_bank` stimulus gave 68 to 82 against bounds of 84.4 to 89.3. Idle reads sent
+  one at a time, a 4,000-cycle warm-up, a loaded phase in the second accounting window, a read and a write head per
+  partition, and the reader's IDs in turn gave at most 85 against 85.9. The suite runs seed 1 only.
 - The one-bank-group fairness target is met by holding the other partitions to the pace of the partition whose
   conflicts share four banks. In `test_fairness_one_bank_group_on_weight_4` the data bus is then 44% busy, against
   63% before the lag-hold changes, when the shares missed (0.256 for the weight-4 partition).
@@ -560,8 +561,8 @@ Targets:
   router's first pass with +350 and +521 ps after global route. The read queue's layout keeps 794 maximum-slew
   violations that the flow's repair step did not buffer. The scheduler, timing checker and accounting unit are too
   large for one run even at the reduced sizes.
-- Random 2:1 read-to-write throughput is 67.2% (target 60%), against 74.6% before the lag hold and exact write
-  batches were built, which cost about 6 and 2 points. This release's changes moved it from 66.2% to 67.2%.
+- Random 2:1 read-to-write throughput is 67.5% (target 60%), against 74.6% before the lag hold and exact write
+  batches were built, which cost about 6 and 2 points.
 
 Design:
 
@@ -587,6 +588,17 @@ Design:
 - A batch forced because a read waits on an unsent write does not yield to urgent reads. By reasoning, not by a
   test: if that write belongs to a capped partition, the waiting reads can be held until its window ends.
 - An urgent read may close a row protected for a non-urgent partition's read, which then pays its PRE and ACT again.
+- A write batch entered at WM_HIGH can start between an urgent read's ACT and its RD. The RD then waits for the
+  batch's minimum and the write-to-read turnaround, 17 to 34 cycles from ACT to RD instead of about 7. Of 83 reads
+  above three times the idle latency in 17 runs of the priority-reader stimulus (the RTL before the idle-timer
+  change), about 40 met this. A rule that holds such batches while an urgent read's row is open moved the p99 only
+  within the spread between traffic seeds and raised `test_isolation_all_bank_refresh` from 116 to 127, so the
+  design does not have it.
+- An urgent read whose row opens during a write batch, or just before a refresh, loses the row to the refresh's PRE
+  when the 32 cycles that refresh gives urgent reads run out before the batch ends, and then waits for tRFCsb and a
+  second ACT. The slowest reads of those runs (126 and 138 cycles) were such cases.
+- A request accepted in the 6 cycles before an idle-timeout PRE does not keep the row open, so a row miss among
+  them gets that PRE uncharged (a few per 20,000 cycles in the fairness tests).
 - A grant survives its partition's cap and ACT limit, so usage can pass the ceiling, and ACTs the limit, by the
   grants and exempt fills in flight (the bounds are in the specification's Partition accounting section).
 - A host write that arrives while the scrub write-back's WR has been picked and dropped by S2 waits for that WR at
