@@ -130,14 +130,16 @@ On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
 less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
 
-The final `.ci/run` of this release passed on a clean clone in 32 minutes (1,941 s) on six cores (`taskset -c
-2-7`). Lint, elaboration and the 28 proofs took under 2 minutes, the coverage run's 245 tests 30 minutes, and `make
-mutants` ended while the coverage run was still going. It misses the aim of half an hour on eight cores by about two
-minutes on six.
+The final `.ci/run` of this release passed on a clean clone in 42 minutes (2,534 s) on six cores (`taskset -c
+2-7`), while a two-core run, a gate-level RTL build and a synthesis run used the other cores. The coverage run's
+246 tests took 40 minutes, and `make mutants` ended while it was still going. The previous state passed in 32
+minutes (1,941 s) on the same six cores beside a two-core run only. Both miss the aim of half an hour on eight
+cores.
 
-On two cores (`taskset -c 0,1`) the same state passed `.ci/run` on another clean clone in 85 minutes (5,128 s),
-run at the same time as the six-core run on the other cores. `make mutants` ended after about 66 minutes, and the
-coverage run after 85.
+On two cores (`taskset -c 0,1`) a run of the same state on another clean clone, started beside the six-core run,
+was stopped after 94 minutes, before it ended. `make mutants` had ended after 74 minutes, and the coverage run had
+finished about half of its tests, so this state's two-core time is not known. The previous state passed on two cores
+in 85 minutes (5,128 s) beside a six-core run only.
 
 ## Measured results
 
@@ -403,8 +405,9 @@ checker and their shared nets are buffered. In the timing checker's own run `phy
 
 ### Layout and gate level
 
-No layout or gate-level run was made on this release's RTL, so every figure in this section is of the previous
-release's RTL or earlier.
+No layout run was made on this release's RTL, so every layout figure in this section is of the previous release's
+RTL. The gate-level netlist was synthesized from this release's RTL before the idle timer waited on queued row
+misses.
 
 Layout runs outside CI. `make pnr` lays out one unit per run with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraints.sdc`, timed at the WC and BC corners with separate minimum and maximum delays
@@ -489,11 +492,22 @@ requires the same of the netlist.
 
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
+| reduced RTL, two initial states, `test_reduced_rtl` of `make gate` | final | 748 | 364 | 1,151 | 3,293 | 10 s each | pass, same commands |
+| netlist of 523,614 cells, `make gate` | this release, before the idle timer waited on row misses | 748 | 364 | 1,149 | 3,395 | 24 min | pass, same commands as that RTL |
 | reduced RTL, two initial states, `make gate` | previous release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
 | netlist of 513,604 cells, `make gate` | the previous release, before urgent write batches left the lag hold | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
 | netlist of 517,676 cells, `make gate` | the previous release, before the floor's row-miss urgency was removed | 748 | 364 | 1,150 | 3,219 | 28 min | pass, same commands as the RTL |
 | netlist of 462,360 cells, `make gate` | start of the previous release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of the previous release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
+
+This release's netlist was synthesized by `make gate-synth` in 1 hour 21 minutes on a machine shared with
+simulation jobs, and `make gate` passed all six tests in 33 minutes. The netlist issued the same commands in the same
+cycles as its RTL from both initial states, and the reset test saw every control output known (52 s). The final RTL
+issues other commands on this traffic (1,151 bursts against 1,149, last command in cycle 3,293 against 3,395),
+because the idle timer's wait on row misses moves precharges, and its netlist was not simulated. The timing report of
+that synthesis, with hierarchy kept down to 100 gate equivalents, gives -688 ps at WC on 1,808 endpoints, from
+`ref_sched_init_done_o` into the timing checker (depth 32). It stands for a netlist whose module boundaries keep
+synthesis from buffering that net, not for the sign-off build of `make synth`.
 
 The netlist of the previous release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from the
 RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
@@ -542,15 +556,19 @@ Targets:
   keeps the three lowest seeds.
 - The whole design's `make synth` run (+652 ps, 1,022,253 cells) took the final RTL of the previous release, and no
   unit changed in this release (scheduler, accounting unit, queues, refresh unit, front end, register crossing) was
-  synthesized again. Their figures under Synthesis are of the earlier RTL. The accounting unit's 2 x LAG stop and floor compare
-  and the scheduler's idle-lane flops, phase flop and auto-precharge gate add logic to S1a and to the accounting
-  clamp that no synthesis run has timed.
+  synthesized again at full size, so their figures under Synthesis are of the earlier RTL. A `make synth` of this
+  release's RTL before the idle-timer change was stopped after 3 hours 9 minutes, still in ABC's mapping of the
+  timing checker, on a machine shared with CI and gate-level runs, and gave no figure. The accounting unit's 2 x LAG
+  stop and floor compare, and the scheduler's idle-lane flops, phase flop, auto-precharge gate and miss summary for
+  the idle timer, add logic to S1a, to the bank unit and to the accounting clamp that no full-size synthesis run has
+  timed.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
   S2 48 in the whole design, S2 44 in the timing checker's run, S1b 49 in the scheduler's, S1a 38 to 42, the
   accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
-- No layout or gate-level run was made on this release's RTL. On the previous release's RTL, layout (`make pnr`)
+- No layout run was made on this release's RTL, and the gate-level netlist is of the RTL before the idle timer
+  waited on row misses. On the previous release's RTL, layout (`make pnr`)
   finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
   queue, the scrub unit and the ECC error log, all with port delays from the clock port, and the ECC encoder with
   port delays from a flop's clock, which misses hold at BC by 2.3 ps on one output path. The front end, the write
@@ -620,8 +638,10 @@ Design:
 
 Verification:
 
-- `.ci/run` took 32 minutes on six cores and 85 minutes on two, against the aims of half an hour on eight cores and
-  about 90 minutes on two (see Running the checks). Eight cores were not measured.
+- `.ci/run` took 42 minutes on six cores shared with other runs (32 minutes for the previous state), against the aim
+  of half an hour on eight cores. The two-core run of this state was stopped after 94 minutes, past the aim of about
+  90, with the coverage run about half done, on cores that a gate-level build also used. The previous state took 85
+  minutes on two cores. Eight cores were not measured (see Running the checks).
 - Formal: the progress bounds are bounded under a fair environment. The oldest-first pick is proved for the read
   queue's column path only, through a copy of the scheduler's glue between the select and pick units, with the
   grant inputs free.
