@@ -384,21 +384,32 @@ module qdc_ddrc
   assign sched_bank_block = ref_sched_block | rh_ref_rfm_pending;
 
   // The scrub requester's entries are no queued or urgent work of refresh, so they are
-  // removed from what the refresh unit sees.
+  // removed from what the refresh unit sees. So are requests that cannot be served until their
+  // partition's window ends: those of a capped partition and row misses of an ACT-limited one.
   qdc_sched_entry_t rq_ref_entry[RQ_DEPTH];
   qdc_sched_entry_t wq_ref_entry[WQ_DEPTH];
+
+  function automatic logic ref_held(input logic [PART_W-1:0] part, input logic hit,
+                                    input logic [NUM_PART-1:0] capped,
+                                    input logic [NUM_PART-1:0] act_limited);
+    return capped[part] || (act_limited[part] && !hit);
+  endfunction
 
   always_comb begin
     for (int j = 0; j < RQ_DEPTH; j++) begin
       rq_ref_entry[j] = rq_sched_entry[j];
       rq_ref_entry[j].valid = rq_sched_entry[j].valid
+          && !ref_held(rq_sched_entry[j].part, rq_sched_entry[j].hit, part_order.capped,
+                       part_order.act_limited)
           && (rq_sched_entry[j].tag.kind != RTAG_SCRUB)
           && !((rq_sched_entry[j].tag.kind == RTAG_FILL)
                && (rq_sched_entry[j].tag.idx == RQ_IDX_W'(WQ_SCRUB_IDX)));
     end
     for (int j = 0; j < WQ_DEPTH; j++) begin
       wq_ref_entry[j] = wq_sched_entry[j];
-      wq_ref_entry[j].valid = wq_sched_entry[j].valid && (j != WQ_SCRUB_IDX);
+      wq_ref_entry[j].valid = wq_sched_entry[j].valid && (j != WQ_SCRUB_IDX)
+          && !ref_held(wq_sched_entry[j].part, wq_sched_entry[j].hit, part_order.capped,
+                       part_order.act_limited);
     end
   end
 

@@ -44,7 +44,7 @@ module qdc_sched_select
     output logic             [NUM_BANK-1:0] bank_miss_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_any_s1a_o,
     output logic             [NUM_BANK-1:0] bank_hit_multi_s1a_o,
-    output logic             [NUM_BANK-1:0] bank_miss_any_s1a_o,  // either direction, not capped
+    output logic             [NUM_BANK-1:0] bank_miss_any_s1a_o,  // either direction, servable
     output logic                            row_has_s1a_o,
     output logic                            free_work_s1a_o,
     output logic                            protected_work_s1a_o,
@@ -91,6 +91,7 @@ module qdc_sched_select
   logic [DEPTH-1:0] direction_ok;
   logic [DEPTH-1:0] capped;
   logic [DEPTH-1:0] held;
+  logic [DEPTH-1:0] servable;
   logic [DEPTH-1:0] lag_exempt;
   logic [DEPTH-1:0] lag_held;
   logic [DEPTH-1:0] act_lag_held;
@@ -138,6 +139,11 @@ module qdc_sched_select
     assign capped[j] = |(part_capped_i & part_onehot[j]) && !locked_i[j];
     assign urgent[j] = |(part_urgent_i & part_onehot[j]);
     assign held[j] = |((part_capped_i | part_act_limited_i) & part_onehot[j]) && !locked_i[j];
+    // A capped partition's entry, or an ACT-limited partition's row miss, which can take neither
+    // its PRE nor its ACT, cannot be served until its window ends. Such entries are no waiting
+    // work in the miss and drain summaries, so they neither end hit streaks nor keep the
+    // direction.
+    assign servable[j] = entry_valid[j] && !capped[j] && (entry_i[j].hit || !held[j]);
     assign wants = pick_enable_i && entry_valid[j] && direction_ok[j];
     // An urgent read opens its row during a write batch, so its RD can follow the batch's last
     // WR. In write mode its PRE gives way to the batch's queued hits like any other PRE.
@@ -169,7 +175,7 @@ module qdc_sched_select
 
     assign hit_valid[j] = entry_i[j].valid && entry_i[j].hit;
     assign hit_live[j] = hit_valid[j] && direction_ok[j] && !capped[j];
-    assign miss_live[j] = entry_valid[j] && !entry_i[j].hit && direction_ok[j] && !capped[j];
+    assign miss_live[j] = servable[j] && !entry_i[j].hit && direction_ok[j];
 
     assign work_free[j] = entry_valid[j] && direction_ok[j] && !capped[j]
         && (entry_i[j].hit || (!held[j] && !bank_protected_i[bank]));
@@ -301,7 +307,7 @@ module qdc_sched_select
       hit_live_rows[j]   = hit_live[j] ? bank_onehot[j] : '0;
       hit_urgent_rows[j] = (hit_live[j] && urgent[j]) ? bank_onehot[j] : '0;
       miss_rows[j]       = miss_live[j] ? bank_onehot[j] : '0;
-      miss_any_rows[j]   = (entry_valid[j] && !entry_i[j].hit && !capped[j]) ? bank_onehot[j] : '0;
+      miss_any_rows[j]   = (servable[j] && !entry_i[j].hit) ? bank_onehot[j] : '0;
     end
   end
 
@@ -358,10 +364,10 @@ module qdc_sched_select
     fill_pending   = 1'b0;
     urgent_pending = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      host_pending |= (entry_valid[j] && !is_fill[j] && !capped[j])
+      host_pending |= (servable[j] && !is_fill[j])
           || (WRITE_QUEUE && scrub_owned[j] && entry_i[j].valid);
-      fill_pending |= entry_valid[j] && is_fill[j] && !capped[j];
-      urgent_pending |= !WRITE_QUEUE && entry_valid[j] && !is_fill[j]
+      fill_pending |= servable[j] && is_fill[j];
+      urgent_pending |= !WRITE_QUEUE && servable[j] && !is_fill[j]
           && part_urgent_i[entry_i[j].part];
     end
   end

@@ -584,6 +584,22 @@ module qdc_write_queue
     end
   end
 
+  // WRITES THAT CAN MAKE PROGRESS
+  // A capped partition's write cannot, and neither can an ACT-limited partition's write unless
+  // its row is open and its data complete, since it can take no PRE, ACT or fill. A new entry's
+  // row is not yet looked up, so it counts as a miss for one cycle.
+  logic [WQ_DEPTH-1:0] progress_held;
+
+  always_comb begin
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      logic [PART_W-1:0] part;
+      part = alloc_onehot[e] ? install_part : part_q[e];
+      progress_held[e] = (e != WQ_SCRUB_IDX) && (part_capped_i[part]
+          || (part_act_limited_i[part]
+              && (alloc_onehot[e] || !hit[e] || !(full_q[e] || fill_done_q[e]))));
+    end
+  end
+
   // SCHEDULER EXPORTS
   // Exports take the next state, so an issue event shows in the cycle after it. A new entry
   // is exported one cycle after its allocation, to keep the install match off this path.
@@ -600,7 +616,7 @@ module qdc_write_queue
             && !fill_busy_d[e] && !pred_valid_d[e] && !(|wait_d[e]) && !phy_fatal_i
             && !scrub_void_next[e];
         progress_q[e] <= valid_d[e] && !wr_sent_d[e] && !pred_valid_d[e] && !scrub_void_next[e]
-            && ((e == WQ_SCRUB_IDX) || !part_capped_i[alloc_onehot[e] ? install_part : part_q[e]]);
+            && !progress_held[e];
       end
       for (int g = 0; g < GROUPS; g++) begin
         progress_group_q[g] <= group_count(progress_q[g*GROUP_W+:GROUP_W]);
