@@ -142,6 +142,10 @@ S1a computes candidates from registered state, S1b picks, S2 in the timing check
 commands. The column pick takes the first partition in the partition order that has a candidate, and within it the
 oldest candidate, found with a registered "older and same partition" matrix per queue. S1a already leaves out the
 candidates of capped partitions, and the row candidates of ACT-limited ones, so S1b only chooses among partitions.
+The same entries are left out of every S1a summary that tells other rules that work waits (``servable`` in
+``qdc_sched_select``). A capped partition's entry, or an ACT-limited partition's row miss without a grant, therefore
+ends no hit streak, holds no idle timer and keeps neither direction, since it could not take its command before
+its window ends anyway. The write queue's progress count and the refresh unit's queued banks leave them out too.
 The two row picks are an ACT and a PRE, or two ACTs on different ranks. A PRE that would close a row with pending
 hits in the current direction waits, unless the bank's hit streak has reached HIT_CAP. For an urgent partition only
 hits of urgent partitions count. At the cap the bank's column candidates are removed until its PRE has gone. Write
@@ -215,8 +219,8 @@ wait on rows opened for reads from waiting for the grants to lapse. A write's gr
 so a read never waits through a read phase for a write's row. A read's grants survive a write batch, which is the
 case the protection was built for.
 
-A bank's idle timer counts only cycles with no column command, no queued hit and no queued miss of a partition that
-is not capped. The misses come from a third S1a summary per queue (``bank_miss_any_s1a``), which unlike the miss
+A bank's idle timer counts only cycles with no column command, no queued hit and no queued miss that can be served.
+The misses come from a third S1a summary per queue (``bank_miss_any_s1a``), which unlike the miss
 summary of the hit streak ignores the direction. A read miss that waits through a write batch, or a write miss through
 a read phase, therefore keeps the row open and later closes it with its own PRE. An idle precharge would close it
 uncharged, and partitions that spread their rows over many banks would then pay for fewer of their row misses than

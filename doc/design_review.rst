@@ -220,14 +220,22 @@ RV-21  RH_CFG written with reserved bits set (0xFFFF). The     low      RH_THRES
        range check took 16 bits of write data and refused the           its lower bound of 2 is checked.                     ``test_rh_cfg_reserved_bits``
        write with PSLVERR.
 RV-22  Weights 4:3:2:1, partition 3 sends only row conflicts   medium   The idle timer also waits on a queued request for    top:
-       to one bank group of rank 0, partitions 0 to 2                   another row of the bank, in either direction, from a ``test_fairness_one_bank_group_on_weight_1``,
-       two-column rows in bank groups of their own, 75% reads.          partition that is not capped. That request closes    ``test_fairness_weights_6_2_2_2``
+       to one bank group of rank 0, partitions 0 to 2                   another row of the bank, in either direction, that   ``test_fairness_one_bank_group_on_weight_1``,
+       two-column rows in bank groups of their own, 75% reads.          can be served. That request closes                   ``test_fairness_weights_6_2_2_2``
        An idle precharge, charged to no partition, closed rows          the row with its own PRE, which is charged.
        for misses that had waited through a write batch or a
        read phase. Partitions 0 to 2 got about 7% of their
        PREs free and partition 3 about 1%, so partition 3
        received 0.098 to 0.0996 of DRAM time on most seeds
        against 0.100.
+RV-23  ACT_LIMIT 1 for partition 2, whose two reads to closed  high     A capped partition's request, or an ACT-limited      top:
+       banks wait for their ACT window. Partition 3's writes            partition's row miss without a grant, counts as no   ``test_limits_act_limited_misses_leave_write_batch``,
+       then get no WR for thousands of cycles, because the              waiting work in S1a's drain, miss and idle-timer     ``test_limits_act_limited_miss_leaves_hit_streak``
+       held misses count as reads that can be served and read           summaries, in the write queue's progress count or in
+       mode waits for RDs that never come. With HIT_CAP 4, a            the refresh unit's queued banks.
+       held miss in a bank also ends every hit streak there,
+       so other partitions' hits to the open row wait for a
+       refresh to close it.
 ====== ======================================================= ======== ==================================================== ==========================================
 
 Third review

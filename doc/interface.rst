@@ -436,8 +436,8 @@ Requests are served first-ready and oldest-first within the partition order of P
 are visible at the slot interface, and tests may rely on them.
 
 - In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
-  command to it and no queued request for that row or, from a partition that is not capped, for another row of the
-  bank. Such a request closes the row with its own PRE, in its own direction, and that PRE is charged to it (see
+  command to it and no queued request for that row or, unless the cap or ACT limit holds it (see Partition
+  accounting), for another row of the bank. Such a request closes the row with its own PRE, in its own direction, and that PRE is charged to it (see
   Partition accounting). The precharge is decided from the queues a few cycles before it issues, so a request
   accepted in the 6 cycles before the PRE does not keep the row open. A read counts from its AR handshake and a write
   from the later of its AW and first W handshakes. A request held at the head of its channel counts from the cycle it
@@ -449,10 +449,14 @@ are visible at the slot interface, and tests may rely on them.
   once, and it grows by each cycle the fill waits behind other fills or while its partition is capped or ACT-limited.
 - Once HIT_CAP column commands in a row have gone to a bank's open row while an older request for another row of
   that bank waited, the bank takes no further column command until it has been precharged. A column command that
-  was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP. HIT_CAP must lie
+  was chosen but could not issue in its cycle counts as well, so a streak can end before HIT_CAP. A request that
+  the cap or ACT limit holds cannot take its PRE, so it does not count as a waiting request here. HIT_CAP must lie
   in 1 to 63.
 - Writes drain in batches. A batch starts when the writes that can make progress reach WM_HIGH, when no read can be
   served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read
+  or write that the cap or ACT limit holds cannot be served and keeps neither direction. A write can make progress
+  unless an older write to its line has not yet sent its WR, its partition is capped, or its partition is
+  ACT-limited while the write's row is not open or its data is not yet complete. A read
   that depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH
   starts only once WM_HIGH - WM_LOW RDs have gone since CTRL.ENABLE was set or since the last batch ended, so a
   saturating write stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once
@@ -587,8 +591,8 @@ commands already picked still issue. These never wait on the hold:
 - commands on the maintenance lane and idle-timeout precharges.
 
 The partition at Vmin is never held, and a request that counts as contending waits on no command that the hold
-stops, so whenever a partition is contending at least one contending partition can make progress. Held requests
-still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not count as
+stops, so whenever a partition is contending at least one contending partition can make progress. Requests of held
+and stopped partitions still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not count as
 row work for the scrub read, which may take a row lane while every row candidate is held. Between LAG and 2 x LAG
 a partition uses only row-lane cycles that the others leave, so a queue filled with the requests of partitions
 that ran ahead still keeps the data bus busy. Only a stop can leave a lane idle.
@@ -613,6 +617,10 @@ The cap and the ACT limit do not hold these commands:
 - a fill read that a read of another partition waits on, with its PRE and ACT, so that a read forwarded from another
   partition's partial write never waits on that partition's cap or ACT limit. The fill is charged to the writing
   partition as usual.
+
+Any other request of a capped partition, and any other row miss of an activation-limited partition, is held until
+its window ends. A held request is no waiting work for the rules of Scheduling: it ends no hit streak, keeps no idle
+row open, and keeps neither the read nor the write direction, so it never stops the other partitions' commands.
 
 Every accepted request of a capped or activation-limited partition therefore completes, either under one of these
 exceptions or after the window ends. The usage at a window's end is at most the ceiling plus these charges:
@@ -655,7 +663,8 @@ RFM_ALL_BANK when CTRL.ENABLE rises.
 Each rank (all-bank mode) or bank set (same-bank mode) owes one refresh every tREFI. A refresh is a REFab of the
 rank, or a REFsb of the set. Owed refreshes are postponed while requests are queued for that rank or set, up to
 REF_CFG.POSTPONE_MAX, and refreshes are pulled in ahead of time while nothing is queued for it, up to
-REF_CFG.PULLIN_MAX. Refresh never waits past its budget, whatever the load. The device-side rule, checked from the
+REF_CFG.PULLIN_MAX. Requests of a capped partition and row misses of an ACT-limited partition do not count as queued
+here, whatever exception lets them issue. Refresh never waits past its budget, whatever the load. The device-side rule, checked from the
 first command after CTRL.ENABLE is set (clock t0), is that at every clock t each rank or bank set has received at
 least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX. A REFab
 counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned with
