@@ -144,6 +144,8 @@ test_liveness: ``test_liveness_auto_precharge_last_read``               four rea
 test_limits: ``test_limits_zero_*``                                     PART_CFG writes with CEIL_PCT 0 or ACT_LIMIT 0 give PSLVERR and leave the staged word
 test_limits: ``test_limits_capped_partial_write_forwarded``             a read of another partition's partial write, made while its partition is capped, returns within 1,000 cycles
 test_limits: ``test_limits_capped_row_miss_completes``                  reads of a partition whose PRE or ACT alone passes its ceiling return within 4 windows beside a busy bank
+test_limits: ``test_limits_act_limited_misses_leave_write_batch``       row misses of an ACT-limited partition wait for their ACT window, another partition's WRs issue within one batch and one REFab
+test_limits: ``test_limits_act_limited_miss_leaves_hit_streak``         HIT_CAP 4 beside an ACT-limited partition's row miss, 24 hits of the open row answered at once, the miss after its ACT window
 test_faults: ``test_pool_bits_on_reserve_take``                         reads taken within their partitions' reserves while the pool holds one entry, every bit of ``rd_part_ready`` stays set
 test_faults: ``test_apb_after_short_core_reset``                        120 first APB accesses, a VERSION read or a register write, started 0 to 2 ``pclk`` cycles after a core reset of 2 to 7 cycles, ``pclk`` 2 to 14 ns
 test_faults: ``test_error_write_beats_behind_full_b``                   the remaining W beats of error writes with AxLEN 1 to 4 are taken back to back while 16 B responses are owed

@@ -194,6 +194,8 @@ TESTS = {
         "test_limits_zero_act_limit_refused",
         "test_limits_capped_partial_write_forwarded",
         "test_limits_capped_row_miss_completes",
+        "test_limits_act_limited_misses_leave_write_batch",
+        "test_limits_act_limited_miss_leaves_hit_streak",
     ],
     "test_faults": [
         "test_pool_bits_on_reserve_take",

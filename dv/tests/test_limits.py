@@ -3,12 +3,13 @@ import random
 
 import cocotb
 
-from qdc_tb.device_model import Timing
-from qdc_tb.env import REG_PART_CFG0, REG_PART_COMMIT, Config, TopEnv
+from qdc_tb.device_model import CMD_WR, Timing
+from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_INIT_DONE, Config, TopEnv
 from qdc_tb.part_model import AcctCfg, PartCfg
 from qdc_tb.tlm import RESP_OKAY, merge
-from test_liveness import configure, line_addr
-from test_sched import apb_write_answer
+from test_liveness import configure, line_addr, writes_reach_dram
+from test_partition import run_until
+from test_sched import apb_write_answer, wait_until
 
 SEED = int(os.environ.get("QDC_SEED", "1"))
 
@@ -173,3 +174,193 @@ async def test_limits_capped_row_miss_completes(dut):
     done["stop"] = True
     await traffic
     await env.drain(limit=3000)
+
+
+# ACT-LIMITED ROW MISSES
+
+
+# All-bank refresh every 325 cycles with a short tRFC
+REFRESH_TIMING = dict(t_refi=2600, t_rfc=200, t_rfcsb=90)
+ACT_WINDOW = 1500
+ISSUE_CYCLES = 10  # handshake to the first command on an idle bank, batch decision included
+WRITE_B_BOUND = 50
+
+
+def cycles_of(clocks):
+    return -(-clocks // 8)
+
+
+def refresh_delay(timing):
+    """Cycles one REFab at its budget can add: write recovery, tRP, tRFC and the ACT that reopens the row."""
+    return cycles_of(timing.cwl + 8 + timing.t_wr + timing.t_rp + timing.t_rfc + timing.t_rcd)
+
+
+def late_bound(timing):
+    """Cycles from the end of an ACT window to the R of a read that then takes its PRE and ACT."""
+    return ISSUE_CYCLES + cycles_of(timing.t_rp + timing.t_rcd + timing.cl + 8) + timing.phy_rd_lat \
+        + refresh_delay(timing)
+
+
+async def bring_up_bracketed(env, parts, acct, init_limit=4000):
+    """configure() with the CTRL write and STATUS polls timed. Returns (lo, hi), the cycles between which the first
+    window, and with it the first ACT window, started."""
+    await env.bring_up(enable=False)
+    for addr, data in acct.register_writes():
+        await env.reg_write(addr, data)
+    for part, cfg in parts.items():
+        await env.reg_write(REG_PART_CFG0 + 4 * part, cfg.word())
+    await env.reg_write(REG_PART_COMMIT, 1)
+
+    env.axi_may_accept = True
+    env.device.set_modes(env.config.ref_same_bank, env.config.rfm_all_bank)
+    start = last_clear = env.cycle
+    await env.reg_write(REG_CTRL, env.config.ctrl)
+    while True:
+        before = env.cycle
+        if await env.reg_read(REG_STATUS) & STATUS_INIT_DONE:
+            break
+        last_clear = before
+        assert env.cycle - start <= init_limit, f"STATUS.INIT_DONE not set {init_limit} cycles after CTRL.ENABLE"
+    env.last_progress = env.cycle
+    return last_clear + 1, env.cycle + 1
+
+
+def column_command(env, line, code, since):
+    rank, bg, ba, row, col = env.config.decode(line)
+    return next((command for command in env.device.trace
+                 if command.code == code and command.cycle >= since and (command.rank, command.bg, command.ba)
+                 == (rank, bg, ba) and command.row == row and command.col == col << 4), None)
+
+
+def window_end_after(bracket, cycle):
+    """Earliest and latest end of the ACT window that holds cycle, given the first window's start bracket."""
+    lo, hi = bracket
+    index = (cycle - lo) // ACT_WINDOW
+    return lo + (index + 1) * ACT_WINDOW, hi + (index + 1) * ACT_WINDOW
+
+
+async def held_reads_wait_for_window(env, reads, window, what):
+    """Every read answers after the ACT window ends, the first within late_bound() and the last one window later."""
+    earliest, latest = window
+    bound = late_bound(env.config.timing)
+    await env.wait(reads, limit=latest + ACT_WINDOW + bound - env.cycle)
+    answers = sorted(read.r_cycle for read in reads)
+    cocotb.log.info("%s answered in cycles %s, ACT window ends in cycles %d to %d", what, answers, earliest, latest)
+    assert answers[0] >= earliest, f"{what} answered in cycle {answers[0]}, before the ACT window ends at {earliest}"
+    assert answers[0] <= latest + bound, f"{what}: first answer in cycle {answers[0]}, bound {latest + bound}"
+    assert answers[-1] <= latest + ACT_WINDOW + bound, \
+        f"{what}: last answer in cycle {answers[-1]}, bound {latest + ACT_WINDOW + bound}"
+    for read in reads:
+        assert read.responses == [RESP_OKAY]
+
+
+async def misses_then_writes(env, rng, bracket):
+    config = env.config
+    limited, writer = 2, 3
+    rank, bank = rng.randrange(2), rng.randrange(4)
+    rows = rng.sample(range(1 << config.row_bits), 3)
+
+    # Partition 2 spends its one ACT
+    first = env.read(line_addr(config.encode(rank, 1, bank, rows[0], rng.randrange(128))), rid=0x20, part=limited)
+    await env.wait([first], limit=500)
+    window = window_end_after(bracket, first.accept_cycle)
+    assert window[0] - env.cycle > 1000, f"read of partition 2 answered in cycle {env.cycle}, too near the end of " \
+        f"its ACT window at {window[0]}"
+
+    # Two closed banks that need an ACT each
+    held = [env.read(line_addr(config.encode(rank, bg, bank, row, rng.randrange(128))), rid=0x21 + index,
+                     part=limited) for index, (bg, row) in enumerate(zip((2, 3), rows[1:]))]
+    await env.cycles(100)
+
+    count = rng.randint(1, 8)
+    places = rng.sample([(r, bg, ba) for r in range(2) for bg in range(4, 8) for ba in range(4)], count)
+    lines = [config.encode(*place, rng.randrange(1 << config.row_bits), rng.randrange(128)) for place in places]
+    writes = [env.write(line_addr(line), rng.randbytes(64), wid=0x30 + index, part=writer)
+              for index, line in enumerate(lines)]
+    await env.wait(writes, limit=WRITE_B_BOUND + 2 * count)
+    for write in writes:
+        assert write.responses == [RESP_OKAY]
+        assert write.b_cycle - write.accept_cycle <= WRITE_B_BOUND, \
+            f"B of a write of partition 3 came {write.b_cycle - write.accept_cycle} cycles after its handshake"
+
+    # No read can be served, so a batch starts at once. The bound takes four ACTs per tFAW, WRs tCCD_L apart and
+    # one REFab.
+    t = config.timing
+    bound = ISSUE_CYCLES + cycles_of(count * t.t_faw // 4 + t.t_rcd + count * t.t_ccd_l) + refresh_delay(t)
+    last_accept = max(write.accept_cycle for write in writes)
+    await run_until(env, last_accept + bound + 1)
+    latencies = []
+    for write, line in zip(writes, lines):
+        wr = column_command(env, line, CMD_WR, write.accept_cycle)
+        latencies.append(None if wr is None else wr.cycle - write.accept_cycle)
+    cocotb.log.info("%d writes of partition 3: WR latencies %s, bound %d", count, latencies, bound)
+    late = [index for index, latency in enumerate(latencies) if latency is None or latency > bound]
+    assert not late, f"writes {late} of partition 3 had no WR within {bound} cycles of their handshake " \
+        f"(latencies {latencies}) while partition 2's reads waited for their ACTs"
+    assert not any(read.done.is_set() for read in held), "a read of ACT-limited partition 2 answered within its window"
+
+    await held_reads_wait_for_window(env, held, window, "reads of ACT-limited partition 2")
+    await writes_reach_dram(env, lines)
+    return max(read.r_cycle for read in held)
+
+
+@cocotb.test()
+async def test_limits_act_limited_misses_leave_write_batch(dut):
+    config = Config(timing=Timing(**REFRESH_TIMING))
+    acct = AcctCfg(act_window=ACT_WINDOW)
+    env = TopEnv(dut, config, SEED)
+    await env.start()
+    bracket = await bring_up_bracketed(env, {2: PartCfg(act_limit=1, reserve=4)}, acct)
+    await env.cycles(SETTLE_CYCLES)
+
+    # Each traffic seed starts early in an ACT window of its own
+    for seed in (SEED * 1000 + 3300 + index for index in range(3)):
+        cocotb.log.info("traffic seed %d from cycle %d", seed, env.cycle)
+        last = await misses_then_writes(env, random.Random(seed), bracket)
+        _, latest = window_end_after(bracket, last)
+        await run_until(env, latest + SETTLE_CYCLES)
+
+
+@cocotb.test()
+async def test_limits_act_limited_miss_leaves_hit_streak(dut):
+    config = Config(timing=Timing(**REFRESH_TIMING), hit_cap=4)
+    acct = AcctCfg(act_window=ACT_WINDOW)
+    limited, reader = 1, 3
+    env = TopEnv(dut, config, SEED)
+    await env.start()
+    bracket = await bring_up_bracketed(env, {limited: PartCfg(act_limit=1, reserve=4)}, acct)
+    await env.cycles(SETTLE_CYCLES)
+    rng = random.Random(SEED + 3400)
+    bank, row = (0, 5, 2), 300
+
+    # Partition 1 spends its one ACT, and partition 3 opens row 300
+    first = env.read(line_addr(config.encode(0, 0, 0, rng.randrange(1 << config.row_bits), rng.randrange(128))),
+                     rid=0x10, part=limited)
+    await env.wait([first], limit=500)
+    window = window_end_after(bracket, first.accept_cycle)
+    opener = env.read(line_addr(config.encode(*bank, row, 0)), rid=0x30, part=reader)
+    await env.wait([opener], limit=500)
+
+    # Row miss that the limit holds, then 24 hits of the open row
+    miss = env.read(line_addr(config.encode(*bank, row + 1, rng.randrange(128))), rid=0x11, part=limited)
+    await env.cycles(20)
+    hits = [env.read(line_addr(config.encode(*bank, row, col)), rid=0x30 + col % 4, part=reader)
+            for col in range(1, 25)]
+    await wait_until(env, lambda: all(read.record is not None for read in hits), 200, "ARs of the 24 hits")
+
+    # RDs of one bank go tCCD_L apart, so they fall behind ARs taken one a cycle
+    t = config.timing
+    lag = cycles_of((len(hits) - 1) * t.t_ccd_l) - (len(hits) - 1)
+    bound = ISSUE_CYCLES + lag + cycles_of(t.cl + 8) + t.phy_rd_lat + refresh_delay(t)
+    last_accept = max(read.accept_cycle for read in hits)
+    while env.cycle <= last_accept + bound and not all(read.done.is_set() for read in hits):
+        await env.cycles(1)
+    answered = [read.r_cycle for read in hits if read.done.is_set()]
+    cocotb.log.info("24 hits of partition 3 taken in cycles %d to %d, %d answered by cycle %s, bound %d",
+                    hits[0].accept_cycle, last_accept, len(answered), max(answered, default=None), last_accept + bound)
+    assert len(answered) == len(hits), f"{len(answered)} of the 24 hits of row {row} answered within {bound} " \
+        "cycles of the last one's handshake, while the row miss of ACT-limited partition 1 waited"
+    assert all(read.responses == [RESP_OKAY] for read in hits)
+    assert not miss.done.is_set(), "the row miss of ACT-limited partition 1 answered within its window"
+
+    await held_reads_wait_for_window(env, [miss], window, "row miss of ACT-limited partition 1")
