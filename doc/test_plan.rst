@@ -146,6 +146,8 @@ test_limits: ``test_limits_capped_partial_write_forwarded``             a read o
 test_limits: ``test_limits_capped_row_miss_completes``                  reads of a partition whose PRE or ACT alone passes its ceiling return within 4 windows beside a busy bank
 test_limits: ``test_limits_act_limited_misses_leave_write_batch``       row misses of an ACT-limited partition wait for their ACT window, another partition's WRs issue within one batch and one REFab
 test_limits: ``test_limits_act_limited_miss_leaves_hit_streak``         HIT_CAP 4 beside an ACT-limited partition's row miss, 24 hits of the open row answered at once, the miss after its ACT window
+test_limits: ``test_limits_act_limited_write_misses_start_no_batch``    WM_HIGH 8 beside 12 held write misses of an ACT-limited partition, the RDs of another at most tCCD_L apart, WRs after the window
+test_limits: ``test_limits_held_requests_postpone_no_refresh``          PULLIN_MAX 2 with only held reads of an ACT-limited partition on rank 0 and of a capped one on rank 1, both ranks 3 REFabs ahead
 test_faults: ``test_pool_bits_on_reserve_take``                         reads taken within their partitions' reserves while the pool holds one entry, every bit of ``rd_part_ready`` stays set
 test_faults: ``test_apb_after_short_core_reset``                        120 first APB accesses, a VERSION read or a register write, started 0 to 2 ``pclk`` cycles after a core reset of 2 to 7 cycles, ``pclk`` 2 to 14 ns
 test_faults: ``test_error_write_beats_behind_full_b``                   the remaining W beats of error writes with AxLEN 1 to 4 are taken back to back while 16 B responses are owed

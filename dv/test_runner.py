@@ -196,6 +196,8 @@ TESTS = {
         "test_limits_capped_row_miss_completes",
         "test_limits_act_limited_misses_leave_write_batch",
         "test_limits_act_limited_miss_leaves_hit_streak",
+        "test_limits_act_limited_write_misses_start_no_batch",
+        "test_limits_held_requests_postpone_no_refresh",
     ],
     "test_faults": [
         "test_pool_bits_on_reserve_take",

@@ -3,7 +3,7 @@ import random
 
 import cocotb
 
-from qdc_tb.device_model import CMD_WR, Timing
+from qdc_tb.device_model import CMD_RD, CMD_REFAB, CMD_WR, SLOTS, Timing
 from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_INIT_DONE, Config, TopEnv
 from qdc_tb.part_model import AcctCfg, PartCfg
 from qdc_tb.tlm import RESP_OKAY, merge
@@ -239,14 +239,14 @@ def window_end_after(bracket, cycle):
     return lo + (index + 1) * ACT_WINDOW, hi + (index + 1) * ACT_WINDOW
 
 
-async def held_reads_wait_for_window(env, reads, window, what):
-    """Every read answers after the ACT window ends, the first within late_bound() and the last one window later."""
+async def held_reads_wait_for_window(env, reads, window, what, ends="ACT window"):
+    """Every read answers after the window ends, the first within late_bound() and the last one ACT window later."""
     earliest, latest = window
     bound = late_bound(env.config.timing)
     await env.wait(reads, limit=latest + ACT_WINDOW + bound - env.cycle)
     answers = sorted(read.r_cycle for read in reads)
-    cocotb.log.info("%s answered in cycles %s, ACT window ends in cycles %d to %d", what, answers, earliest, latest)
-    assert answers[0] >= earliest, f"{what} answered in cycle {answers[0]}, before the ACT window ends at {earliest}"
+    cocotb.log.info("%s answered in cycles %s, %s ends in cycles %d to %d", what, answers, ends, earliest, latest)
+    assert answers[0] >= earliest, f"{what} answered in cycle {answers[0]}, before the {ends} ends at {earliest}"
     assert answers[0] <= latest + bound, f"{what}: first answer in cycle {answers[0]}, bound {latest + bound}"
     assert answers[-1] <= latest + ACT_WINDOW + bound, \
         f"{what}: last answer in cycle {answers[-1]}, bound {latest + ACT_WINDOW + bound}"
@@ -364,3 +364,176 @@ async def test_limits_act_limited_miss_leaves_hit_streak(dut):
     assert not miss.done.is_set(), "the row miss of ACT-limited partition 1 answered within its window"
 
     await held_reads_wait_for_window(env, [miss], window, "row miss of ACT-limited partition 1")
+
+
+# ACT-LIMITED WRITE MISSES BESIDE A READ STREAM
+
+
+STREAM_DEPTH = 24
+STREAM_SPAN = 600  # cycles of RDs measured while the writes are held
+
+
+async def read_stream(env, lines, part, state, depth=STREAM_DEPTH):
+    outstanding = []
+    index = 0
+    while not state["stop"]:
+        outstanding = [read for read in outstanding if not read.done.is_set()]
+        while len(outstanding) < depth:
+            outstanding.append(env.read(line_addr(lines[index % len(lines)]), rid=0x50 + index % 16, part=part))
+            index += 1
+        await env.cycles(1)
+    await env.wait(outstanding, limit=2000)
+
+
+def commands_between(env, code, first, last, rank=None):
+    return [command for command in env.device.trace if command.code == code and first <= command.cycle < last
+            and (rank is None or command.rank == rank)]
+
+
+@cocotb.test()
+async def test_limits_act_limited_write_misses_start_no_batch(dut):
+    config = Config(timing=Timing(t_refi=QUIET_REFI), wm_high=8, wm_low=2, min_wr_batch=1)
+    t = config.timing
+    acct = AcctCfg(act_window=ACT_WINDOW)
+    limited, reader = 2, 5
+    env = TopEnv(dut, config, SEED)
+    await env.start()
+    bracket = await bring_up_bracketed(env, {limited: PartCfg(act_limit=1, reserve=16)}, acct)
+    await env.cycles(SETTLE_CYCLES)
+    rng = random.Random(SEED + 3500)
+
+    # Partition 2 spends its one ACT on rank 1
+    first = env.read(line_addr(config.encode(1, 0, 0, rng.randrange(1 << config.row_bits), rng.randrange(128))),
+                     rid=0x20, part=limited)
+    await env.wait([first], limit=500)
+    window = window_end_after(bracket, first.accept_cycle)
+
+    # Partition 5 streams row hits over the eight bank groups of rank 0
+    rows = [rng.randrange(1 << config.row_bits) for _ in range(8)]
+    read_lines = [config.encode(0, bg, 1, rows[bg], col) for col in range(128) for bg in range(8)]
+    state = {"stop": False}
+    stream = cocotb.start_soon(read_stream(env, read_lines, reader, state))
+    await env.cycles(100)
+
+    # WM_HIGH + 4 write misses of partition 2 to one closed row of rank 1
+    count = config.wm_high + 4
+    row = rng.randrange(1 << config.row_bits)
+    held_lines = [config.encode(1, 5, 2, row, col) for col in rng.sample(range(128), count)]
+    writes = [env.write(line_addr(line), rng.randbytes(64), wid=0x30 + index % 8, part=limited)
+              for index, line in enumerate(held_lines)]
+    await env.wait(writes, limit=WRITE_B_BOUND + 2 * count)
+    span_start = max(write.accept_cycle for write in writes) + ISSUE_CYCLES
+    span_end = span_start + STREAM_SPAN
+    assert window[0] - span_end > 200, f"measured span ends in cycle {span_end}, too near the end of the ACT " \
+        f"window at {window[0]}"
+
+    # Hits of eight bank groups are queued, so some RD always has its bank group's tCCD_L behind it. A longer gap
+    # means that the scheduler left read mode for the held writes.
+    await run_until(env, span_end)
+    rd_cycles = sorted({command.cycle for command in commands_between(env, CMD_RD, span_start, span_end, rank=0)})
+    gaps = [later - earlier for earlier, later in zip([span_start] + rd_cycles, rd_cycles + [span_end])]
+    spacing = cycles_of(t.t_ccd_l)
+    wrs = commands_between(env, CMD_WR, span_start, span_end)
+    cocotb.log.info("%d RDs of partition 5 in cycles %d to %d, longest gap %d cycles, %d WRs", len(rd_cycles),
+                    span_start, span_end, max(gaps), len(wrs))
+    assert max(gaps) <= spacing, f"{len(rd_cycles)} RDs of partition 5 in {STREAM_SPAN} cycles from cycle " \
+        f"{span_start}, a gap of {max(gaps)} cycles against {spacing}, while {count} write misses of ACT-limited " \
+        "partition 2 were held"
+    assert not wrs, f"WR in cycle {wrs[0].cycle} while every queued write was held"
+
+    # After the ACT window, one ACT and two batches, the second after 2 x WM_HIGH RDs
+    turnaround = cycles_of(t.t_rtw) + cycles_of(t.cwl + 8 + t.t_wtr_l)
+    bound = ISSUE_CYCLES + cycles_of(t.t_rcd + count * t.t_ccd_l) + 2 * config.wm_high + 2 * turnaround
+    earliest, latest = window
+    await run_until(env, latest + bound + 1)
+    state["stop"] = True
+    await stream
+    held_wrs = [column_command(env, line, CMD_WR, span_start) for line in held_lines]
+    wr_cycles = sorted(wr.cycle for wr in held_wrs if wr is not None)
+    cocotb.log.info("WRs of partition 2 in cycles %s, ACT window ends in cycles %d to %d, bound %d", wr_cycles,
+                    earliest, latest, latest + bound)
+    assert len(wr_cycles) == count, f"{count - len(wr_cycles)} of {count} writes of partition 2 had no WR by " \
+        f"cycle {latest + bound}"
+    assert wr_cycles[0] >= earliest, f"WR of partition 2 in cycle {wr_cycles[0]}, before its ACT window ends"
+    await writes_reach_dram(env, held_lines)
+
+
+# HELD REQUESTS AND REFRESH
+
+
+def refresh_leads(env, rank, first, last):
+    """REFabs of the rank less tREFI boundaries since t0 between two DRAM clocks: the lowest, and each just before a
+    boundary."""
+    t = env.config.timing
+    t0 = env.device.first_clock
+    refs = [command.clock for command in env.device.trace if command.code == CMD_REFAB and command.rank == rank]
+
+    def lead(clock):
+        return sum(1 for ref in refs if ref <= clock) - (clock - t0) // t.t_refi
+
+    boundaries = [t0 + index * t.t_refi for index in range((first - t0) // t.t_refi + 1, (last - t0) // t.t_refi + 1)]
+    lowest = min([lead(first)] + [lead(boundary) for boundary in boundaries])
+    return lowest, [lead(boundary - 1) for boundary in boundaries]
+
+
+@cocotb.test()
+async def test_limits_held_requests_postpone_no_refresh(dut):
+    timing = Timing(**REFRESH_TIMING, pullin_max=2)
+    config = Config(timing=timing)
+    acct = AcctCfg(window_len=8000, act_window=4000, act_cost=255, pre_cost=255)
+    limited, capped = 2, 4
+    parts = {limited: PartCfg(act_limit=1, reserve=8), capped: PartCfg(ceil_pct=1, reserve=8)}
+    env = TopEnv(dut, config, SEED)
+    await env.start()
+    bracket = await bring_up_bracketed(env, parts, acct)
+    await env.cycles(SETTLE_CYCLES)
+    rng = random.Random(SEED + 3600)
+
+    def line_of(rank, bg, ba, row):
+        return line_addr(config.encode(rank, bg, ba, row, rng.randrange(128)))
+
+    # Partition 2 spends its ACT on rank 0, and partition 4 reaches its ceiling on rank 1
+    first = env.read(line_of(0, 0, 0, rng.randrange(1 << config.row_bits)), rid=0x20, part=limited)
+    await env.wait([first], limit=500)
+    misses = 0
+    while not await env.reg_read(capped_cycles_addr(capped)):
+        assert misses < 16, f"partition 4 not capped after {misses} row misses"
+        read = env.read(line_of(1, misses % 8, misses // 8, rng.randrange(1 << config.row_bits)), rid=0x40,
+                        part=capped)
+        await env.wait([read], limit=500)
+        misses += 1
+
+    # Reads of one closed row each, on rank 0 for partition 2 and on rank 1 for partition 4, and nothing else
+    row = rng.randrange(1 << config.row_bits)
+    held_limited = [env.read(line_of(0, 3, 2, row), rid=0x21, part=limited) for _ in range(4)]
+    held_capped = [env.read(line_of(1, 3, 2, row), rid=0x41, part=capped) for _ in range(4)]
+    held = held_limited + held_capped
+    await wait_until(env, lambda: all(read.record is not None for read in held), 200, "ARs of the held reads")
+    queued = max(read.accept_cycle for read in held)
+    act_window = (bracket[0] + acct.act_window, bracket[1] + acct.act_window)
+    cocotb.log.info("partition 4 capped after %d row misses, held reads queued by cycle %d", misses, queued)
+
+    # Refreshes owed at the queueing and those pulled in issue tRFC apart, once write recovery and tRP allow
+    t = timing
+    settle = refresh_delay(t) + (1 + t.postpone_max + t.pullin_max) * cycles_of(t.t_rfc + t.t_rp)
+    first_cycle, last_cycle = queued + settle, act_window[0] - ISSUE_CYCLES
+    assert last_cycle - first_cycle >= 6 * cycles_of(t.t_refi), \
+        f"only cycles {first_cycle} to {last_cycle} left before the ACT window ends"
+    await run_until(env, last_cycle + 1)
+    assert not any(read.done.is_set() for read in held), "a held read answered within its window"
+    holders = ((0, "ACT-limited partition 2"), (1, "capped partition 4"))
+    leads = {rank: refresh_leads(env, rank, SLOTS * first_cycle, SLOTS * last_cycle) for rank, _ in holders}
+    for rank, what in holders:
+        lowest, before = leads[rank]
+        cocotb.log.info("rank %d, reads of %s held: refreshes ahead of tREFI %s before each boundary from cycle "
+                        "%d to %d, at least %d", rank, what, before, first_cycle, last_cycle, lowest)
+    for rank, what in holders:
+        lowest, before = leads[rank]
+        assert lowest >= 0, f"rank {rank} fell {-lowest} refreshes behind tREFI while only reads of {what} " \
+            "were queued there"
+        assert all(lead == 1 + t.pullin_max for lead in before), f"rank {rank} was {before} refreshes ahead " \
+            f"before each tREFI boundary, PULLIN_MAX {t.pullin_max}, while only reads of {what} were queued there"
+
+    await held_reads_wait_for_window(env, held_limited, act_window, "row misses of ACT-limited partition 2")
+    window = (bracket[0] + acct.window_len, bracket[1] + acct.window_len)
+    await held_reads_wait_for_window(env, held_capped, window, "reads of capped partition 4", "accounting window")
