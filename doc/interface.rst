@@ -653,6 +653,12 @@ per cycle (1 is the peak of one line per cycle), of which a fraction m are row m
 row misses and need a floor of 30. With a smaller floor the tenant stops being urgent whenever its usage passes the
 floor, and it is then served by weight alone, so its tail latency follows the load of the others.
 
+Such a tenant also needs a RESERVE that covers its reads in flight. With RESERVE 0 its entries come from the shared
+pool, first come first served, so how soon its reads are taken depends on the order in which the masters present
+their requests. Reads that wait at its master while its ready bit is clear then enter together and queue behind one
+another. Its reads in flight are about its request rate times its latency, and random reads at 10% of peak need a
+RESERVE of 8.
+
 Refresh and row hammer
 ----------------------
 

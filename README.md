@@ -50,7 +50,9 @@ to the 2,600 MHz DDR5-5200 command clock, so one BL16 burst fills one core cycle
   work in the current direction gets an ACT or PRE only when no partition within the lag could use the row lane,
   and none beyond 2 x ACCT_LAG. A backlogged partition that drops out of the contending set for a while keeps its
   place, down to 2 x ACCT_LAG behind. Every accepted request of a capped or ACT-limited partition completes, and a
-  fill that another partition's read waits on is never held by the writer's cap or ACT limit.
+  fill that another partition's read waits on is never held by the writer's cap or ACT limit. A request that the
+  cap or ACT limit holds keeps no write batch from starting, ends no other partition's hit streak and postpones no
+  refresh.
 - Scheduler with one column and two row picks per cycle, first-ready oldest-first within the partition order, read
   and write batching with watermarks counted in picked commands, open page with idle timeout or auto-precharge, and
   a row-hit streak cap counted in picks. A row miss is granted whole: a request's PRE reserves the bank's next ACT
@@ -192,6 +194,15 @@ accounting section, and each test logs what every read above the 99th percentile
 mixes. The `test_isolation_priority_reader_*` tests follow the traffic of the requirement more closely: every
 reserve is 0, the reader presents each read ahead of the others while its bit is set, and the others send 70% reads
 and full-line writes (reads only in `_reads_only`).
+
+A scratch variant of `test_isolation_priority_reader_same_bank` (not part of `make test`, traffic seeds 1 to 6, the
+RTL before held requests stopped counting as waiting work) served the partitions with a read waiting in turn instead
+of presenting the reader first. With RESERVE 0
+the p99 from the AR handshake stayed within the bound (72 to 81 cycles against 86.4 to 88.8), but the reader's ARs
+were taken at only 36 to 42% of its rate, so its reads fell up to 27,000 cycles behind at the master. With the
+reader's RESERVE at 8 it kept to its schedule, at most 14 cycles late, with a p99 of 68 to 77. The specification's
+Partition accounting section therefore asks a latency-sensitive tenant for a reserve that covers its reads in flight
+as well as a floor.
 
 | test | refresh | target (3 x idle mean) | measured |
 |---|---|---|---|
@@ -543,11 +554,13 @@ Targets:
   their rows during write batches, then 141 with urgent reads closing rows protected for non-urgent partitions, on
   the branch before the lag-hold changes). The idle timer's wait on queued row misses moved them from 116 and 140 to
   124 and 141. Both tests are listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
-- A p99 of 87 to 94 cycles with same-bank refresh and the others writing (every reserve 0, FLOOR_PCT 30) was not
-  reproduced. On the RTL before the idle timer waited on row misses, 56 traffic seeds of the
-  `test_isolation_priority_reader_same_bank` stimulus gave 68 to 82 against bounds of 84.4 to 89.3. Idle reads sent
-  one at a time, a 4,000-cycle warm-up, a loaded phase in the second accounting window, a read and a write head per
-  partition, and the reader's IDs in turn gave at most 85 against 85.9. The suite runs seed 1 only.
+- With same-bank refresh, every reserve 0 and the masters served in turn, with 24 reads and 24 writes waiting at
+  the masters and each new request going to a random partition, a p99 of 85 to 99 cycles against bounds of 83.8 to
+  85.5 has been reported on 15 of 24 traffic seeds. The same traffic met the target with the reader presented first
+  or with its RESERVE at 8. The testbench's own variant, with one waiting request per partition, met the target on
+  six seeds with RESERVE 0 but admitted the reader's reads late (see Measured results), and the reported traffic has
+  not been run here. The condition that meets the target in every case is the one the specification gives, a
+  reserve that covers the tenant's reads in flight.
 - The one-bank-group fairness target is met by holding the other partitions to the pace of the partition whose
   conflicts share four banks. In `test_fairness_one_bank_group_on_weight_4` the data bus is then 44% busy, against
   63% before the lag-hold changes, when the shares missed (0.256 for the weight-4 partition).
