@@ -632,6 +632,11 @@ Design:
   them gets that PRE uncharged (a few per 20,000 cycles in the fairness tests).
 - A grant survives its partition's cap and ACT limit, so usage can pass the ceiling, and ACTs the limit, by the
   grants and exempt fills in flight (the bounds are in the specification's Partition accounting section).
+- The refresh unit's queued banks and the write queue's count of writes that can make progress take the cap and
+  ACT-limit flags without the exceptions of Partition accounting. A held partition's grant owner or exempt fill
+  therefore postpones no refresh, and a capped partition's write whose WR has been picked, or an ACT-limited
+  partition's write that owns a grant, counts toward no watermark. This can move a refresh or a batch start but
+  stops no command (from a reading of the RTL, not tested).
 - A host write that arrives while the scrub write-back's WR has been picked and dropped by S2 waits for that WR at
   scrub priority, and so do reads of the line behind a partial host write. `test_phy_ready_scrub_write_back_dropped`
   forces the drop with eight low cycles of `phy_ready` where the WR goes, and a host write in one of those cycles.
