@@ -198,6 +198,7 @@ TESTS = {
         "test_limits_act_limited_miss_leaves_hit_streak",
         "test_limits_act_limited_write_misses_start_no_batch",
         "test_limits_held_requests_postpone_no_refresh",
+        "test_limits_held_partitions_random",
     ],
     "test_faults": [
         "test_pool_bits_on_reserve_take",
@@ -218,6 +219,9 @@ KNOWN_ISSUES = {
     "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 124 cycles against 96.2",
     "test_isolation_priority_reader_all_bank":
         "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
+    "test_limits_held_partitions_random":
+        "an unlimited partition's row misses wait behind older held row misses of their banks, with no RD or WR for "
+        "472 cycles (traffic seed 8001), and seed 29000 stops on the write queue checker's 4,096-cycle forward bound",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

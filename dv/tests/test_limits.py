@@ -5,8 +5,8 @@ import cocotb
 
 from qdc_tb.device_model import CMD_RD, CMD_REFAB, CMD_WR, SLOTS, Timing
 from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_INIT_DONE, Config, TopEnv
-from qdc_tb.part_model import AcctCfg, PartCfg
-from qdc_tb.tlm import RESP_OKAY, merge
+from qdc_tb.part_model import NUM_PART, AcctCfg, PartCfg
+from qdc_tb.tlm import RESP_OKAY, STRB_ALL, Tlm, merge
 from test_liveness import configure, line_addr, writes_reach_dram
 from test_partition import run_until
 from test_sched import apb_write_answer, wait_until
@@ -537,3 +537,279 @@ async def test_limits_held_requests_postpone_no_refresh(dut):
     await held_reads_wait_for_window(env, held_limited, act_window, "row misses of ACT-limited partition 2")
     window = (bracket[0] + acct.window_len, bracket[1] + acct.window_len)
     await held_reads_wait_for_window(env, held_capped, window, "reads of capped partition 4", "accounting window")
+
+
+# HELD PARTITIONS UNDER RANDOM TRAFFIC
+
+# The known issues of review row RV-17 are kept out of this traffic. Each limited partition owns its lines and read
+# IDs, and the unlimited partitions share the other lines, so no write of an unlimited partition waits on a capped or
+# ACT-limited partition's read of its line or merges into its entry, and no read follows a held read in AR order.
+# Floors stay 0, so no read is urgent and a forced batch that does not yield to urgent reads is never met.
+
+TRAFFIC_CYCLES = 5000
+HELD_DEPTH = 2  # requests of each limited partition in flight
+GRANT_WAIT = 64  # cycles a request can wait on grants of other requests to its bank
+LONG_ACT_WINDOW = (2000, 5000)
+
+
+def column_gap_bound(t):
+    """Cycles an unlimited partition's request can wait with no RD or WR at all: the pick, one refresh at its budget
+    behind write recovery, one wait on another request's grant, a row miss behind the bank's last command and one
+    turn of the data bus."""
+    row_miss = cycles_of(max(t.t_ras, t.cwl + 8 + t.t_wr) + t.t_rp + t.t_rcd)
+    turn = cycles_of(t.t_rtw) + cycles_of(t.cwl + 8 + t.t_wtr_l)
+    return ISSUE_CYCLES + refresh_delay(t) + GRANT_WAIT + row_miss + turn
+
+
+def unlimited_bound(config, depth):
+    """Cycles from handshake to R, or to B and WR: one column gap for each request that can go ahead of it, and the
+    column commands of a full hit streak and of the RDs that may go before a write batch."""
+    t = config.timing
+    streaks = (config.hit_cap + 2 * config.wm_high) * cycles_of(t.t_ccd_l)
+    return (depth + 1) * column_gap_bound(t) + streaks + cycles_of(t.cl + 8) + t.phy_rd_lat
+
+
+def random_setup(rng):
+    """SCHED_WM, SCHED_PAGE, refresh mode, the accounting registers and the partitions of one traffic seed."""
+    config = Config(timing=Timing(**REFRESH_TIMING), ref_same_bank=rng.random() < 0.5,
+                    auto_precharge=rng.random() < 0.25, hit_cap=rng.randint(1, 63), idle_timeout=rng.randint(1, 64))
+    config.wm_high = rng.randint(1, 63)
+    config.wm_low = rng.randrange(config.wm_high)
+    config.min_wr_batch = rng.randint(0, config.wm_high - config.wm_low)
+    acct = AcctCfg(window_len=rng.randint(256, 1024), act_window=rng.randint(*LONG_ACT_WINDOW),
+                   act_cost=rng.randint(128, 255), pre_cost=rng.randint(128, 255))
+
+    chosen = rng.sample(range(NUM_PART), rng.randint(5, 8))
+    limited = chosen[:rng.randint(2, 4)]
+    parts = {}
+    for part in limited:
+        kind = rng.choice(("cap", "act", "both"))
+        parts[part] = PartCfg(ceil_pct=rng.randint(1, 8) if kind != "act" else 100,
+                              act_limit=rng.randint(1, 3) if kind != "cap" else 255, reserve=rng.randint(1, 4))
+    for part in chosen[len(limited):]:
+        parts[part] = PartCfg(reserve=rng.randint(0, 6))
+    depths = {part: rng.randint(1, 6) for part in chosen[len(limited):]}
+    return config, acct, parts, limited, depths
+
+
+def split_footprint(config, rng, limited):
+    """Lines over 4 banks of both ranks x 3 rows x 6 columns, a few of them for each limited partition and the rest
+    shared by the unlimited ones, so the two kinds meet on banks and rows but never on a line."""
+    banks = rng.sample([(rank, bg, ba) for rank in range(2) for bg in range(8) for ba in range(4)], 4)
+    rows = rng.sample(range(1 << config.row_bits), 3)
+    cols = rng.sample(range(128), 6)
+    lines = [config.encode(*bank, row, col) for bank in banks for row in rows for col in cols]
+    rng.shuffle(lines)
+    own = {}
+    for part in limited:
+        own[part] = [lines.pop() for _ in range(rng.randint(2, 6))]
+    return own, lines
+
+
+def new_request(env, rng, line, part, tag):
+    roll = rng.random()
+    if roll < 0.5:
+        return env.read(line_addr(line), rid=tag, part=part)
+    strb = STRB_ALL if roll < 0.8 else (rng.getrandbits(64) or 1)
+    return env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=tag, part=part)
+
+
+class HeldWatch:
+    """Per-cycle view of the requests of one traffic seed: which wait, which line got its last WR when, and which
+    rule broke first."""
+
+    def __init__(self, env, parts, limited, first_window, acct):
+        self.env = env
+        self.parts = {part: parts.get(part, PartCfg()) for part in range(NUM_PART)}
+        self.limited = set(limited)
+        self.first_window = first_window
+        self.acct = acct
+        self.requests = []
+        self.last_wr = {}
+        self.scanned = len(env.device.trace)
+        self.last_column = env.cycle
+        self.busy_since = None
+        self.longest_gap = 0
+        self.worst = {"unlimited": 0, "limited": 0}
+        self.traffic_end = None
+
+    def scan(self):
+        trace = self.env.device.trace
+        for command in trace[self.scanned:]:
+            if command.code in (CMD_RD, CMD_WR):
+                self.last_column = max(self.last_column, command.cycle)
+                if command.code == CMD_WR:
+                    line = self.env.config.encode(command.rank, command.bg, command.ba, command.row, command.col >> 4)
+                    self.last_wr[line] = command.cycle
+        self.scanned = len(trace)
+
+    def finished(self, request):
+        if not request.done.is_set():
+            return None
+        if not request.write:
+            return request.r_cycle
+        wr = self.last_wr.get(request.addr >> 6)
+        return wr if wr is not None and wr > request.accept_cycle else None
+
+    def window_end(self, part, cycle):
+        """Latest end of the window in which part is held for the rest of it, past cycle."""
+        cfg = self.parts[part]
+        lengths = []
+        if cfg.act_limit < 255:
+            lengths.append(self.acct.act_window)
+        if cfg.ceil_pct < 100:
+            lengths.append(self.acct.window_len)
+        return max(self.first_window[1] + ((cycle - self.first_window[0]) // length + 1) * length
+                   for length in lengths)
+
+    def limited_deadline(self, request, bound):
+        """A limited partition's request is bounded only once its partition stops sending. From the window that then
+        holds it, each later window gives its partition at least one ACT, and a partial write can need two, one for
+        its fill and one for its WR, because its row is not kept open while the fill returns."""
+        if self.traffic_end is None:
+            return None
+        cfg = self.parts[request.part]
+        end = self.window_end(request.part, max(request.accept_cycle, self.traffic_end))
+        if cfg.act_limit < 255:
+            end += 2 * HELD_DEPTH * self.acct.act_window
+        if cfg.ceil_pct < 100:
+            end += 2 * HELD_DEPTH * self.acct.window_len
+        return end + bound
+
+    def check(self, bound, gap_bound):
+        self.scan()
+        cycle = self.env.cycle
+        waiting = []
+        for request in self.requests:
+            if getattr(request, "finish_cycle", None) is not None or request.record is None:
+                continue
+            finish = self.finished(request)
+            kind = "limited" if request.part in self.limited else "unlimited"
+            if finish is not None:
+                request.finish_cycle = finish
+                self.worst[kind] = max(self.worst[kind], finish - request.accept_cycle)
+                continue
+            if kind == "unlimited":
+                waiting.append(request)
+                if cycle - request.accept_cycle > bound:
+                    self.fail(f"{describe(self.env, request)} not finished {bound} cycles after its handshake")
+            else:
+                deadline = self.limited_deadline(request, bound)
+                if deadline is not None and cycle > deadline:
+                    self.fail(f"{describe(self.env, request)} of a limited partition not finished by cycle {deadline}, "
+                              f"traffic ended in cycle {self.traffic_end}")
+
+        if not waiting:
+            self.busy_since = None
+            return
+        if self.busy_since is None:
+            self.busy_since = cycle
+        gap_start = max(self.busy_since, self.last_column)
+        self.longest_gap = max(self.longest_gap, cycle - gap_start)
+        if cycle - gap_start > gap_bound:
+            oldest = min(waiting, key=lambda request: request.accept_cycle)
+            self.fail(f"no RD or WR from cycle {gap_start} to {cycle} while {len(waiting)} requests of unlimited "
+                      f"partitions waited, the oldest {describe(self.env, oldest)}")
+
+    def fail(self, message):
+        env = self.env
+        cycle = env.cycle
+        waiting = [describe(env, request) for request in self.requests
+                   if request.record is not None and getattr(request, "finish_cycle", None) is None]
+        around = [str(command) for command in env.device.trace if command.cycle >= cycle - 300][-24:]
+        raise AssertionError(f"{message}\nwaiting: " + "; ".join(waiting) + "\nlast commands:\n  "
+                             + "\n  ".join(around))
+
+
+def describe(env, request):
+    rank, bg, ba, row, col = env.config.decode(request.addr >> 6)
+    kind = "write" if request.write else "read"
+    if request.write and request.strb != STRB_ALL:
+        kind = "partial write"
+    state = "B seen" if request.done.is_set() else "open"
+    return (f"{kind} of partition {request.part} id {request.rid:#x} to rank {rank} bg {bg} ba {ba} row {row:#x} "
+            f"col {col} taken in cycle {request.accept_cycle} ({state})")
+
+
+async def held_traffic(env, rng, watch, own, shared, depths, cycles):
+    config = env.config
+    bound = unlimited_bound(config, sum(depths.values()) + HELD_DEPTH * len(own))
+    gap_bound = column_gap_bound(config.timing)
+    tags = {part: 0 for part in list(own) + list(depths)}
+
+    def open_count(part):
+        return sum(1 for request in watch.requests
+                   if request.part == part and getattr(request, "finish_cycle", None) is None)
+
+    def issue(part, line):
+        tag = 16 * part + tags[part] % 16
+        tags[part] += 1
+        watch.requests.append(new_request(env, rng, line, part, tag))
+
+    start = env.cycle
+    while env.cycle < start + cycles:
+        for part, depth in depths.items():
+            if open_count(part) < depth and rng.random() < 0.5:
+                issue(part, rng.choice(shared))
+        for part, lines in own.items():
+            if open_count(part) < HELD_DEPTH and rng.random() < 0.1:
+                issue(part, rng.choice(lines))
+        await env.cycles(1)
+        watch.check(bound, gap_bound)
+
+    # Drain, each request under its own deadline, and none left waiting for its handshake
+    watch.traffic_end = env.cycle
+    acct = watch.acct
+    last = env.cycle + (2 * HELD_DEPTH + 1) * (acct.act_window + acct.window_len) + bound
+    while any(getattr(request, "finish_cycle", None) is None for request in watch.requests):
+        await env.cycles(1)
+        watch.check(bound, gap_bound)
+        if env.cycle > last:
+            watch.fail(f"requests still open in cycle {env.cycle}")
+    return bound, gap_bound
+
+
+def held_traffic_seeds():
+    """Traffic seeds 8001 and 29000 fail (see the README's known issues), so the default run keeps them. Other values
+    of QDC_SEED give two new seeds each."""
+    if SEED == 1:
+        return (8000, 8001, 29000)
+    return (SEED * 1000 + 7000, SEED * 1000 + 7001)
+
+
+@cocotb.test()
+async def test_limits_held_partitions_random(dut):
+    env = None
+    for index, seed in enumerate(held_traffic_seeds()):
+        rng = random.Random(seed)
+        config, acct, parts, limited, depths = random_setup(rng)
+        if env is None:
+            env = TopEnv(dut, config, SEED)
+            await env.start()
+        else:
+            kept = {line: env.tlm.newest(line) for line, state in env.tlm.lines.items() if state.accepted}
+            await env.core_reset()
+            env.tlm = Tlm(env.log)
+            for line, data in kept.items():
+                env.tlm.preload(line, data)
+            env.config = config
+        first_window = await bring_up_bracketed(env, parts, acct)
+        await env.cycles(SETTLE_CYCLES)
+
+        own, shared = split_footprint(config, rng, limited)
+        watch = HeldWatch(env, parts, limited, first_window, acct)
+        cocotb.log.info("traffic seed %d: HIT_CAP %d, IDLE_TIMEOUT %d, SCHED_WM %d/%d/%d, %s refresh%s, "
+                        "WINDOW_LEN %d, ACT window %d, costs %d/%d, limited %s, unlimited depths %s", seed,
+                        config.hit_cap, config.idle_timeout, config.wm_high, config.wm_low, config.min_wr_batch,
+                        "same-bank" if config.ref_same_bank else "all-bank",
+                        ", auto-precharge" if config.auto_precharge else "", acct.window_len, acct.act_window,
+                        acct.act_cost, acct.pre_cost, {part: parts[part] for part in limited}, depths)
+        try:
+            bound, gap_bound = await held_traffic(env, rng, watch, own, shared, depths, TRAFFIC_CYCLES)
+        except AssertionError as error:
+            raise AssertionError(f"traffic seed {seed} (run {index}): {error}") from None
+        await writes_reach_dram(env, [line for line, state in env.tlm.lines.items() if state.accepted])
+        cocotb.log.info("traffic seed %d: %d requests, longest wait without RD or WR %d cycles (bound %d), slowest "
+                        "unlimited request %d cycles (bound %d), slowest limited request %d cycles", seed,
+                        len(watch.requests), watch.longest_gap, gap_bound, watch.worst["unlimited"], bound,
+                        watch.worst["limited"])
