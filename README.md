@@ -701,10 +701,11 @@ Verification:
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
 - The write queue checker's `a_forward_bounded` allows 4,096 cycles for a read that waits on a write entry, but a
-  read of an ACT-limited partition that waits on the fill of its own partial write is held until the ACT window
-  ends. Traffic seed 29000 of `test_limits_held_partitions_random` (ACT window 4,636 cycles, ACT_LIMIT 1) stops on
-  that assertion. It runs after seed 8001 in the default list, so it is reached only once the stall above is fixed,
-  and `QDC_SEED=22` runs it first.
+  read of a capped or ACT-limited partition that waits on the fill of its own partial write is held until its window
+  ends, and with ACT_LIMIT 1 the fill can wait for more than one ACT window. In a sweep of 77 traffic seeds of
+  `test_limits_held_partitions_random`, six stopped on that assertion (29000, 34000, 37001, 40001, 42000 and 48001,
+  ACT windows of 3,403 to 4,773 cycles), each on such a read of a limited partition. Seed 29000 runs after seed 8001
+  in the default list, so it is reached only once the stall above is fixed, and `QDC_SEED=22` runs it first.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
   every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
