@@ -14,11 +14,23 @@ COMMAND_LOG = os.environ.get("QDC_COMMAND_LOG")  # file for the counts and every
 REDUCED = Config(wm_high=12, wm_low=4, min_wr_batch=4)
 
 
+def known_payload(dut):
+    """The AXI sources put X on every payload input until their first transfer. In the netlist the X of WSTRB
+    reaches the B slots' done bits through reconvergent gates of the write path's no-op compare, although WVALID is
+    low and the RTL holds them, so the payloads start at zero here."""
+    for name in ("awid", "awaddr", "awlen", "awsize", "awburst", "awuser", "wdata", "wstrb", "wlast", "arid",
+                 "araddr", "arlen", "arsize", "arburst", "aruser"):
+        handle = getattr(dut, f"s_axi_{name}", None)
+        if handle is not None:
+            handle.value = 0
+
+
 @cocotb.test()
 async def test_random_mix_reduced(dut):
     env = TopEnv(dut, REDUCED, SEED)
     env.command_log = []
     await env.start()
+    known_payload(dut)
     await env.bring_up()
     rng = random.Random(SEED + 10)
     env.set_backpressure(r_ready_percent=70, b_ready_percent=60)
