@@ -221,7 +221,8 @@ KNOWN_ISSUES = {
         "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
     "test_limits_held_partitions_random":
         "an unlimited partition's row misses wait behind older held row misses of their banks, with no RD or WR for "
-        "472 cycles (traffic seed 8001), and seed 29000 stops on the write queue checker's 4,096-cycle forward bound",
+        "472 cycles (traffic seed 8001), and traffic seed 42001 (QDC_SEED=35) has no RD or WR from cycle 13,899 to "
+        "14,065",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

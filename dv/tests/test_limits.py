@@ -770,8 +770,9 @@ async def held_traffic(env, rng, watch, own, shared, depths, cycles):
 
 
 def held_traffic_seeds():
-    """Traffic seeds 8001 and 29000 fail (see the README's known issues), so the default run keeps them. Other values
-    of QDC_SEED give two new seeds each."""
+    """Traffic seed 8001 fails (see the README's known issues), and in seed 29000 a read of an ACT-limited partition
+    waits on its own partial write's fill across ACT windows, so the default run keeps both. Other values of QDC_SEED
+    give two new seeds each."""
     if SEED == 1:
         return (8000, 8001, 29000)
     return (SEED * 1000 + 7000, SEED * 1000 + 7001)

@@ -2,7 +2,7 @@
 module qdc_write_queue_checker
   import qdc_pkg::*;
 #(
-    parameter int unsigned FWD_BOUND   = 4096,  // cycles a matched read may wait for its forward
+    parameter int unsigned FWD_BOUND   = 4096,  // unheld cycles a matched read may wait for its forward
     parameter int unsigned FATAL_BOUND = 4096   // cycles an entry may live after a fatal PHY error
 ) (
     // Assertions read only some fields of the structs and vectors they are given
@@ -344,16 +344,23 @@ module qdc_write_queue_checker
 
   // FORWARD SHADOW
   // Reads matched at lookup are tracked here from the ports alone, to check that each is
-  // forwarded once, in lookup order per entry, within FWD_BOUND cycles.
+  // forwarded once, in lookup order per entry, within FWD_BOUND cycles in which its entry's
+  // fill is not held.
   logic [RQ_DEPTH-1:0] shadow_pending_q;
   logic [RQ_DEPTH-1:0] shadow_older_q   [RQ_DEPTH];
   logic [WQ_DEPTH-1:0] shadow_entry_q   [RQ_DEPTH];
   logic [        31:0] shadow_age_q     [RQ_DEPTH];
   logic                lookup_hit;
   logic                fwd_done;
+  logic [WQ_DEPTH-1:0] fill_held;  // partial entry of a capped or ACT-limited partition
 
   assign lookup_hit = fe_rq_install_i.valid && (lookup_match != '0);
   assign fwd_done   = wq_rb_fwd_o.valid && rb_wq_fwd_ready_i;
+
+  // A capped or ACT-limited partition may wait on its own fill until its window ends, and an
+  // ACT window can be far longer than FWD_BOUND. The age stops in those cycles. An entry that
+  // a read of another partition waits on is never held, so those reads keep the full bound.
+  assign fill_held = entry_held & valid_q & ~full_q & ~fill_done_q;
 
   for (genvar r = 0; r < RQ_DEPTH; r++) begin : gen_shadow
     logic [RQ_DEPTH-1:0] same_entry;
@@ -381,7 +388,7 @@ module qdc_write_queue_checker
         end
         if (fwd_done && (wq_rb_fwd_o.idx == RQ_IDX_W'(r))) begin
           shadow_pending_q[r] <= 1'b0;
-        end else if (shadow_pending_q[r]) begin
+        end else if (shadow_pending_q[r] && ((shadow_entry_q[r] & fill_held) == '0)) begin
           shadow_age_q[r] <= shadow_age_q[r] + 1;
         end
       end

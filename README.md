@@ -705,12 +705,15 @@ Verification:
   machines reaching a line counts for all of them.
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
-- The write queue checker's `a_forward_bounded` allows 4,096 cycles for a read that waits on a write entry, but a
-  read of a capped or ACT-limited partition that waits on the fill of its own partial write is held until its window
-  ends, and with ACT_LIMIT 1 the fill can wait for more than one ACT window. In a sweep of 77 traffic seeds of
-  `test_limits_held_partitions_random`, six stopped on that assertion (29000, 34000, 37001, 40001, 42000 and 48001,
-  ACT windows of 3,403 to 4,773 cycles), each on such a read of a limited partition. Seed 29000 runs after seed 8001
-  in the default list, so it is reached only once the stall above is fixed, and `QDC_SEED=22` runs it first.
+- The write queue checker's `a_forward_bounded` gives a read that waits on a write entry 4,096 cycles, counting
+  only the cycles in which that entry's fill is not held by its partition's cap or ACT limit. A read of a capped or
+  ACT-limited partition that waits on its own partial write may wait until the window ends, and an ACT window can be
+  1,048,575 cycles long, so that part of its wait is not bounded by the checker. Reads of other partitions keep the
+  full bound, because a fill they wait on is never held.
+- Traffic seed 42001 of `test_limits_held_partitions_random` (`QDC_SEED=35`) fails its gap check, with no RD or WR
+  from cycle 13,899 to 14,065 against a bound of 165 cycles while five requests of unlimited partitions waited. The
+  oldest of them was a partial write of partition 2. The seed is reached only since seed 42000 no longer stops on
+  the forward bound.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
   every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
