@@ -73,6 +73,17 @@ utilization=$(awk -v pins="$pins" -v area="$area" -v limit="$utilization_limit" 
   print (side > 0 && fit < limit) ? fit : limit }')
 echo "FLOORPLAN $run pins $pins area $area utilization $utilization"
 
+# PLACEMENT
+# QDC_PNR_PLACE_DENSITY lowers the global placer's target density, which a
+# lower utilization leaves at PLACE_DENSITY of syn/config.mk. The placer
+# refuses a density below the core's own cell density, so the utilization
+# must be lowered with it.
+layout_vars=(CORE_UTILIZATION="$utilization")
+if [[ -n "${QDC_PNR_PLACE_DENSITY:-}" ]]; then
+  layout_vars+=(PLACE_DENSITY="$QDC_PNR_PLACE_DENSITY")
+  echo "PLACEMENT $run density $QDC_PNR_PLACE_DENSITY"
+fi
+
 # The flow does not track the utilization, so every step after synthesis is
 # run again.
 make "${flow_vars[@]}" clean_floorplan clean_place clean_cts clean_route clean_finish
@@ -80,7 +91,7 @@ make "${flow_vars[@]}" clean_floorplan clean_place clean_cts clean_route clean_f
 # LAYOUT
 # The final report is the last step needed. The GDS merge is left out because
 # the fakeram macros have no layout.
-make "${flow_vars[@]}" CORE_UTILIZATION="$utilization" "$build/logs/$run/6_report.log"
+make "${flow_vars[@]}" "${layout_vars[@]}" "$build/logs/$run/6_report.log"
 echo "RUNTIME $run $(( $(date +%s) - start )) s" | tee "$build/logs/$run/runtime.txt"
 
 # CORNER REPORT
