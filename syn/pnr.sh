@@ -84,6 +84,14 @@ if [[ -n "${QDC_PNR_PLACE_DENSITY:-}" ]]; then
   echo "PLACEMENT $run density $QDC_PNR_PLACE_DENSITY"
 fi
 
+# QDC_PNR_LAYER_ADJUSTMENT replaces the global router's capacity adjustment on
+# every routing layer, which the platform fixes at 0.25. A higher value leaves
+# more tracks free for the detailed router.
+if [[ -n "${QDC_PNR_LAYER_ADJUSTMENT:-}" ]]; then
+  layout_vars+=(FASTROUTE_TCL="$root/syn/fastroute.tcl" ROUTING_LAYER_ADJUSTMENT="$QDC_PNR_LAYER_ADJUSTMENT")
+  echo "ROUTING $run layer adjustment $QDC_PNR_LAYER_ADJUSTMENT"
+fi
+
 # The flow does not track the utilization, so every step after synthesis is
 # run again.
 make "${flow_vars[@]}" clean_floorplan clean_place clean_cts clean_route clean_finish
