@@ -373,7 +373,7 @@ worst path into the registers of each pipeline stage (`STAGE` lines).
 | unit | RTL | cells | macros | worst setup slack (ps) | logic depth | worst path |
 |---|---|---|---|---|---|---|
 | `qdc_ddrc`, `make synth` | the previous release's final RTL, before this release's fixes | 1,022,253 | 32 | +652 | 49 | `ref_sched_init_done_o` to `tc_bank_state_o` |
-| `qdc_scheduler` | previous release | 402,549 | 0 | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
+| `qdc_scheduler` | final | 436,082 | 0 | +252 | 46 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | `qdc_part_acct` | previous release | 76,373 | 0 | +1,044 | 28 | `tc_issue_i` to `usage100_q` |
 | `qdc_perf_counters` | previous release | 46,277 | 0 | +1,491 | 19 | `regs_perf_load_i` to `count_q` |
 | `qdc_read_queue` | previous release | 82,582 | 0 | +1,601 | 19 | `wq_rq_fill_req_i` to `u_row_hit/hit_o` |
@@ -391,7 +391,7 @@ worst path into the registers of each pipeline stage (`STAGE` lines).
 The whole design (`make synth`, 2 hours 25 minutes on a machine shared with eight simulation jobs) meets 325 MHz at
 the slow corner with +652 ps and no failing endpoint. The run took the final RTL of the previous release, so none of
 this release's fixes is in it. Its worst path is S2, from the refresh unit's init-done flop into the timing checker's
-bank state. The scheduler's own run (+258 ps at S1b) is of the previous release's RTL as well. An earlier run, on the RTL at the start of the previous release, failed by 1,255 ps on
+bank state. The scheduler's own run is of this release's final RTL (43 minutes on a shared machine). An earlier run, on the RTL at the start of the previous release, failed by 1,255 ps on
 `phy_ready`. That input reached 16 gates of the timing checker, and one OR3 cell drove 438 loads across the
 boundaries of the 64 bank machines, which that run kept as modules, so synthesis put no buffer on the net. Two
 changes fixed it. The timing checker now resolves its lanes without `phy_ready` and gates only the chosen slots with
@@ -401,8 +401,8 @@ checker and their shared nets are buffered. In the timing checker's own run `phy
 
 | stage | make target | slack (ps) | logic depth | worst path |
 |---|---|---|---|---|
-| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +717 | 42 | `cfg_i` to `col_second_s1a_o` |
-| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +258 | 49 | `rq_sched_entry_i` to `sched_row_pick_o` |
+| S1a candidates and oldest per partition | `make synth TOP=qdc_scheduler` | +784 | 38 | `tc_issue_i` to `col_second_s1a_o` |
+| S1b partition choice and winner mux | `make synth TOP=qdc_scheduler` | +252 | 46 | `wq_sched_entry_i` to `sched_row_pick_o` |
 | S1a, whole design | `make synth` | +1,110 | 38 | `sched_col_pick_o` to `col_second_s1a_o` |
 | S1b, whole design | `make synth` | +660 | 47 | `sched_row_pick_o` to `sched_row_pick_o` |
 | S2 issue loop and bank state | `make synth TOP=qdc_timing_checker` | +495 | 44 | `ref_tc_maint_i` to `tc_bank_state_o` |
@@ -476,15 +476,21 @@ memory and cores for the other runs and the final check, and none had a failing 
 | `qdc_write_queue`, `make pnr` | 43,468 | 7,066.5 | +521 | router's first pass, 10%, no violation yet |
 | `qdc_sched_select`, `make pnr`, utilization 30% | 26,825 | 2,654.4 | +1,275 | second pass, after 16,940 violations at the end of the first, 8.4 GB |
 | `qdc_refresh`, `make pnr` | 11,150 | 1,180.5 | +1,388 | second pass, 7,271 violations, after 8,422 at the end of the first |
+| `qdc_sched_select`, final RTL, `make pnr`, utilization 30%, density 0.40 | 31,128 | 3,065.0 | +1,057 | second pass, after 15,614 violations at the end of the first, 9.4 GB |
+| `qdc_sched_select`, final RTL, as above with layer adjustment 0.5 | 31,082 | 3,061.6 | +1,011 | second pass at 20%, after 10,580 violations at the end of the first, 9.4 GB |
 
-`qdc_sched_select` has now been stopped in detailed routing three times. Its earlier run of the previous release (26,675
-instances, +1,227 ps after global route) ended the router's first pass with 16,630 violations at a utilization of
-40%, and the run at 30% (`QDC_PNR_UTILIZATION=30`) ended it with 16,940. A lower utilization enlarges the die but
-not the local density, which the global placer sets from `PLACE_DENSITY` (0.60 in `syn/config.mk`), so the
-router met the same congestion. The refresh unit shows the same pattern: its 3,453 port bits set its utilization
-to 13%, and its cells still sat at the placer's density, with most violations end-of-line keep-out and shorts on
-M2. A lower placement density for these units is the next step, and it has not been run. The write queue's floorplan
-took 31% for its 5,382 port bits, and an earlier run of it had stopped in placement.
+`qdc_sched_select` has now been stopped in detailed routing five times, and its layout is a listed miss. The runs
+of the previous release ended the router's first pass with 16,630 violations at a utilization of 40% and 16,940 at
+30% (`QDC_PNR_UTILIZATION=30`), at the placer's density of 0.60 from `syn/config.mk`. The final RTL was laid out with
+the density lowered to 0.40 (`QDC_PNR_PLACE_DENSITY=0.40`, which needs the utilization at 30%, because the placer
+refuses a density below the core's cell density), and then also with the global router's capacity adjustment raised
+from the platform's 0.25 to 0.5 on M2 to M7 (`QDC_PNR_LAYER_ADJUSTMENT=0.5`). Global route showed no overflow in
+either run. The first pass ended with 15,614 and 10,580 violations, most of them end-of-line keep-out on M2, after
+29 to 30 minutes and 9.2 GB on two cores, and both runs were stopped in the second pass to keep the machine's memory
+for other runs. The density mattered little and the layer adjustment more, so local pin access on M2 rather than
+cell density limits this unit. Whether the router clears the rest in later passes has not been seen. The refresh
+unit's violations are of the same kind, and its 3,453 port bits set its utilization to 13%. The write queue's
+floorplan took 31% for its 5,382 port bits, and an earlier run of it had stopped in placement.
 
 `qdc_sched_bank` was stopped in floorplanning after synthesis gave it 35,645 cells, and `qdc_part_order` (21,395
 instances with the tap cells, +1,477 ps of WC setup slack after global route) was stopped 6 minutes into the
@@ -567,28 +573,27 @@ Targets:
 - The random-read case of 68.1% with a random partition per read was not reproduced. Sweeps of 300 and 60 traffic
   seeds on the RTL before the lag-hold changes gave 71.6% at the lowest, and `test_throughput_random_partitions`
   keeps the three lowest seeds.
-- The whole design's `make synth` run (+652 ps, 1,022,253 cells) took the final RTL of the previous release, and no
-  unit changed in this release (scheduler, accounting unit, queues, refresh unit, front end, register crossing) was
-  synthesized again at full size, so their figures under Synthesis are of the earlier RTL. A `make synth` of this
-  release's RTL before the idle-timer change was stopped after 3 hours 9 minutes, still in ABC's mapping of the
-  timing checker, on a machine shared with CI and gate-level runs, and gave no figure. The accounting unit's 2 x LAG
-  stop and floor compare, and the scheduler's idle-lane flops, phase flop, auto-precharge gate and miss summary for
-  the idle timer, add logic to S1a, to the bank unit and to the accounting clamp that no full-size synthesis run has
-  timed.
+- The whole design's `make synth` run (+652 ps, 1,022,253 cells) took the final RTL of the previous release. Of the
+  units changed since, only the scheduler was synthesized again at full size (`make synth TOP=qdc_scheduler`, +252
+  ps), so the figures of the accounting unit, queues, refresh unit, front end and register crossing under Synthesis
+  are of the earlier RTL. Two `make synth` runs of this release's RTL gave no figure. The first was stopped after 3
+  hours 9 minutes and the second, of the final RTL, after 1 hour 19 minutes to free memory, both in ABC's mapping of
+  the timing checker on a machine shared with simulation, layout and gate-level runs. The accounting unit's 2 x LAG
+  stop and floor compare add logic to the accounting clamp that no full-size synthesis run has timed.
 - Many paths that met timing in `make synth` are well past the budget of about 18 gate levels a cycle (S1b 49 and
   S2 48 in the whole design, S2 44 in the timing checker's run, S1b 49 in the scheduler's, S1a 38 to 42, the
   accounting unit 28 to 30, the write queue 27 to 30), fanout buffers included, and every synthesis figure is before
   placement. The timing checker's 44 levels run from `ref_tc_maint_i` to `tc_bank_state_o` with the 64 bank
   machines flattened into it.
-- No layout run was made on this release's RTL, and the gate-level netlist is of the RTL before the idle timer
-  waited on row misses. On the previous release's RTL, layout (`make pnr`)
+- The only layout runs of this release's RTL are two of `qdc_sched_select`, both stopped in detailed routing. On
+  the previous release's RTL, layout (`make pnr`)
   finished the bank machine, `qdc_sched_pick`, the rank timer, the bus timer, the read
   queue, the scrub unit and the ECC error log, all with port delays from the clock port, and the ECC encoder with
   port delays from a flop's clock, which misses hold at BC by 2.3 ps on one output path. The front end, the write
   queue, `qdc_sched_select`, `qdc_sched_bank`, `qdc_part_order`, the refresh unit and the smaller units have not
   been laid out to the end, so S1b and the accounting order have not been timed with wires. `qdc_sched_select`
-  ended the router's first pass with about 16,900 violations at utilizations of 40% and 30%, the refresh unit with
-  8,422, and a lower placement density has not been tried. The front end and write queue were stopped in the
+  ended the router's first pass with 10,580 violations at best (final RTL, density 0.40, layer adjustment 0.5, see
+  Layout and gate level), against about 16,900 at the default settings, and the refresh unit with 8,422. The front end and write queue were stopped in the
   router's first pass with +350 and +521 ps after global route. The read queue's layout keeps 794 maximum-slew
   violations that the flow's repair step did not buffer. The scheduler, timing checker and accounting unit are too
   large for one run even at the reduced sizes.
