@@ -16,6 +16,7 @@ RAND_RESET = os.environ.get("QDC_RAND_RESET", "2")  # 2 random initial state, 0 
 EXTRA_PLUSARGS = os.environ.get("QDC_PLUSARGS", "").split()
 REUSE = os.environ.get("QDC_REUSE_BUILD") == "1"  # run against an existing build, for quick reruns
 BUILD_JOBS = int(os.environ.get("QDC_BUILD_JOBS", "0")) or len(os.sched_getaffinity(0))
+OUTPUT_GROUPS = os.environ.get("QDC_OUTPUT_GROUPS", "")  # Verilator --output-groups, its own default when empty
 TOPLEVEL = "qdc_ddrc"
 
 # Top-level tests by module. Each module under dv/tests owns its list.
@@ -290,6 +291,7 @@ def build_model():
                 "--build-jobs",
                 str(BUILD_JOBS),
             ]
+            + (["--output-groups", OUTPUT_GROUPS] if OUTPUT_GROUPS else [])
             + (["--coverage-line", "--coverage-user"] if COVERAGE else []),
             timescale=("1ns", "1ps"),
         )

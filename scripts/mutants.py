@@ -40,8 +40,11 @@ TOP_EXECUTABLE = "qdc_ddrc"
 KEPT_FILES = ("test.log", "command.txt", "sim.log", "results*.xml")
 
 # Compiler speed settings of the mutant builds. The Verilator flags and defines stay those of the test runners.
-# Unoptimized code compiles about three times faster, and the killer tests are short.
-MUTANT_OPT = "OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0"
+# Unoptimized code compiles about three times faster, and the killer tests are short. OPT_SLOW keeps its empty
+# default, which is -O0 as well, so that the fast and the slow precompiled header get different ccache keys. GCC
+# does not write a precompiled header the same way twice, and with one key the two compiles race for one cache
+# entry, after which every object built against the header that lost compiles again in the next mutant.
+MUTANT_OPT = "OPT_FAST=-O0 OPT_GLOBAL=-O0"
 
 # Fixed operator list: (name, pattern, replacement). The first match on the line is replaced.
 OPERATORS = [
@@ -253,6 +256,10 @@ def compile_env(workers):
     # A top-level build shares the cores with the other workers.
     build_jobs = max(2, len(os.sched_getaffinity(0)) // workers)
     env = {"MAKEFLAGS": MUTANT_OPT, "QDC_BUILD_JOBS": os.environ.get("QDC_BUILD_JOBS", str(build_jobs))}
+
+    # Verilator joins its .cpp files into one group per build job, and a group that holds a changed file compiles
+    # again as a whole. Ungrouped, a top-level mutant compiles only the two to four files its line changes.
+    env["QDC_OUTPUT_GROUPS"] = "0"
     if shutil.which("ccache"):
         # Only the generated files a mutant changes compile again, so every mutant shares one cache. The cache is
         # kept in build/ whatever CCACHE_DIR says, so that it needs no home folder, the free-space check counts it

@@ -14,6 +14,8 @@ BUILD_ROOT = Path(os.environ.get("QDC_BUILD_DIR", REPO / "build" / ("coverage" i
 # Submodules are found by file name in the RTL folder. Two compile jobs let several mutant builds share the machine.
 VERILATOR_ARGS = ["-y", str(RTL), "--assert", "--x-assign", "unique", "--x-initial", "unique",
                   "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL", "--build-jobs", "2"]
+if os.environ.get("QDC_OUTPUT_GROUPS"):
+    VERILATOR_ARGS += ["--output-groups", os.environ["QDC_OUTPUT_GROUPS"]]
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
