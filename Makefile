@@ -17,10 +17,13 @@ MUTANTS_DISK_GB = 2
 
 # Lint, elaboration and the proofs go first. The mutants then run beside the coverage run, on half as many jobs,
 # so that they fill the cores the coverage run leaves idle while its model builds and while its last tests end.
+# The coverage run also stands in for the mutants' runs of the unit killers on the unchanged design, and the last
+# step checks that each of those killers passed in it.
 ci:
 	$(PYTHON) scripts/free_space.py $(CI_DISK_GB) "make ci"
 	$(MAKE) --no-print-directory -j3 lint elab formal
-	$(MAKE) --no-print-directory -j2 coverage mutants
+	$(MAKE) --no-print-directory -j2 coverage mutants MUTANT_UNIT_BASES=coverage
+	$(PYTHON) scripts/mutants.py bases build/coverage/times.xml
 
 lint:
 	bash scripts/lint.sh rtl/qdc_ddrc.f
@@ -70,6 +73,7 @@ COVERAGE_JOBS ?= $(JOBS)
 coverage:
 	$(PYTHON) scripts/free_space.py $(COVERAGE_DISK_GB) "make coverage"
 	if [ -d build/coverage ]; then find build/coverage \( -name 'coverage*.dat' -o -name 'results*.xml' \) -delete; fi
+	rm -f build/coverage/times.xml
 	mkdir -p build/coverage
 	status=0; \
 	QDC_COVERAGE=1 $(PYTEST) -n $(COVERAGE_JOBS) -o junit_duration_report=call --junitxml=build/coverage/times.xml \
@@ -91,7 +95,8 @@ relocate:
 # simulator on its share of the cores.
 mutants:
 	$(PYTHON) scripts/free_space.py $(MUTANTS_DISK_GB) "make mutants"
-	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS))
+	$(PYTHON) scripts/mutants.py run $(if $(MUTANT_JOBS),--jobs $(MUTANT_JOBS)) \
+		$(if $(MUTANT_UNIT_BASES),--unit-bases $(MUTANT_UNIT_BASES))
 
 # SymbiYosys proofs in formal/, one sby task and one line per property. FORMAL_PROPERTIES
 # names the properties to run, all of them when empty.

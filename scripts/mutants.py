@@ -9,6 +9,8 @@ run:      applies each row whose unit is enabled to a copy of rtl/, runs its tes
           the copy, and fails when a mutant survives without a waiver or does not build. A row whose test is an
           eqy run is a proof of equivalence and passes only when eqy proves it. Once a row's verdict is decided,
           its folder under build/mutants keeps only the files of KEPT_FILES.
+bases:    checks in the junit file of a coverage run that every unit killer passed there on the unchanged design,
+          for a run given --unit-bases coverage.
 """
 import argparse
 import concurrent.futures
@@ -492,7 +494,7 @@ def run(args):
         bases["top"] = (top_commands, "base")
     for row in chosen:
         key = base_key(row)
-        if key not in (None, "top") and key not in bases:
+        if key not in (None, "top") and key not in bases and args.unit_bases == "run":
             # Named after the first row, because one unit can have rows with different killers.
             bases[key] = ([key], f"base-{row['id']}")
     done = {key: False for key in bases}
@@ -551,10 +553,52 @@ def run(args):
         print(f"killer fails on the unchanged design, so its kills do not count: {command}")
     if skipped:
         print(f"not run, unit tests not yet in CI: {' '.join(skipped)}")
+    if args.unit_bases == "coverage":
+        print("unit killers not run on the unchanged design here, mutants.py bases checks them in the coverage run")
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary or 'none run'}")
     failed = sum(count for outcome, count in counts.items() if outcome not in ("killed", "waived", "equivalent"))
     return 1 if failed or base_failed or not chosen else 0
+
+
+# UNIT KILLERS IN THE COVERAGE RUN
+
+def named_tests(command):
+    """(file, test) pairs that a pytest command names, with test None for a whole file."""
+    words = shlex.split(command)
+    if "-k" in words:
+        raise ValueError(f"a -k selection cannot be matched in a junit file: {command}")
+    pairs = []
+    for word in words:
+        path, _, test = word.partition("::")
+        if path.endswith(".py"):
+            pairs.append((path, test or None))
+    return pairs
+
+
+def check_bases(args):
+    """Every unit killer of an enabled unit must have passed in the coverage run, which runs it on the unchanged
+    design with the same benches. A test missing from the junit file fails the check."""
+    rows = read_table()
+    enabled = {unit for unit, info in unit_files().items() if info["enabled"] == "yes"}
+    commands = sorted({row["test"] for row in rows
+                       if row["unit"] in enabled and base_key(row) not in (None, "top")})
+    junit = Path(args.junit)
+    if not junit.is_file():
+        print(f"{junit} is missing, so no unit killer is known to pass on the unchanged design")
+        return 1
+    cases = {}
+    for case in ElementTree.parse(junit).iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        cases.setdefault(case.get("classname", "").replace(".", "/") + ".py", []).append((case.get("name"), failed))
+    problems = 0
+    for path, test in sorted({pair for command in commands for pair in named_tests(command)}, key=str):
+        found = [failed for name, failed in cases.get(path, [])
+                 if test is None or name == test or name.startswith(test + "[")]
+        verdict = "missing from" if not found else "failed in" if any(found) else "passed in"
+        print(f"unit killer {path}{'::' + test if test else ''} {verdict} the coverage run on the unchanged design")
+        problems += not found or any(found)
+    return 1 if problems else 0
 
 
 def main():
@@ -569,6 +613,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--only", nargs="*")
     run_parser.add_argument("--timeout", type=int, default=1800)
+    # make ci takes the unit killers' runs on the unchanged design from its coverage run, which runs the same
+    # benches, and checks them there with the bases command once that run has ended.
+    run_parser.add_argument("--unit-bases", choices=("run", "coverage"), default="run")
+    bases_parser = sub.add_parser("bases")
+    bases_parser.add_argument("junit")
     # Each mutant builds its own simulator, so at most four build at once, and half the cores leave the others to
     # the coverage run beside it.
     # At least two, so that a two-core machine keeps both cores busy once the coverage run beside it has ended
@@ -579,6 +628,8 @@ def main():
         return 0
     if args.command == "relocate":
         return relocate(args)
+    if args.command == "bases":
+        return check_bases(args)
     return run(args)
 
 

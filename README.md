@@ -105,7 +105,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the simulation and the synthesis build), `make elab` (Yosys
 checks for latches, loops, undriven and multiply driven nets) and `make formal` at once, and then `make coverage` and
-`make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. `make coverage` runs
+`make mutants` at once, so that the mutants use the cores that the coverage run leaves idle. A last step checks that
+the unit tests which kill mutants passed in the coverage run (see Mutants). `make coverage` runs
 every unit bench and top-level test of `make test` once, with assertions and coverage on, and then reports coverage,
 so CI runs each test once. `make test` runs the same tests without coverage. Job counts come from `nproc`, which
 follows `taskset`: one pytest worker and one proof per core, and half as many mutants as cores, at least two and at
@@ -326,8 +327,12 @@ one cycle, a phase counter at its top and WM_HIGH at or below WM_LOW.
 `make mutants` applies each one-line fault of `mutants/table.tsv` (deliberate test bugs, drawn with `shuf` by
 `scripts/mutants.py`) to a copy of `rtl/` and runs the row's test against it. Unit benches and top-level simulators
 are built at -O0 through ccache, whose cache is kept in `build/mutants/ccache` and limited to 1 GB, with the
-Verilator flags and defines of their runners, and every killer, unit and top-level, must first pass on the unchanged
-design. A mutant's cocotb run stops at its first failed test. A mutant counts as killed only when its results show a
+Verilator flags and defines of their runners. Their generated C++ files are not grouped (`--output-groups 0`), so a
+top-level mutant compiles only the two to four files that its line changes and takes the rest from the build of the
+unchanged design. Every killer, unit and top-level, must first pass on the unchanged design. `make mutants` runs each
+killer there itself. `make ci` takes the unit killers' runs from its coverage run, which runs the same benches on the
+unchanged design, and `scripts/mutants.py bases build/coverage/times.xml` then fails unless every one of them passed
+there. A mutant's cocotb run stops at its first failed test. A mutant counts as killed only when its results show a
 failed check: a testbench assert or model mismatch, a cocotb or APB PREADY watchdog, the APB host's PSLVERR check or
 a bound assertion. A build error, a missing file, a testbench crash or a wall-clock time-out fails the run and is
 never a kill. Once a row's verdict is decided, its folder in `build/mutants` keeps only its command, its output and
