@@ -142,6 +142,21 @@ was stopped after 94 minutes, before it ended. `make mutants` had ended after 74
 finished about half of its tests, so this state's two-core time is not known. The previous state passed on two cores
 in 85 minutes (5,128 s) beside a six-core run only.
 
+We measured the CPU time (user and system) of the steps of the present state on two cores (`taskset -c 4,5`) on
+clean clones with an empty ccache, with `make lint elab formal`, `make coverage` and `make mutants` started at
+once. Together they took 57 minutes, and they kept both cores busy for 99% of it. `make ci` was not run as a whole.
+
+| step | CPU time |
+|---|---|
+| `make lint elab formal` | 330 s |
+| `make coverage`, top-level model build included (about 475 s) | 3,536 s |
+| `make mutants` | 2,956 s |
+| part of `make mutants` that `make ci` leaves to the coverage run (unit killers on the unchanged design) | 586 s |
+
+`make ci` thus needs about 6,240 CPU seconds, which comes to about 55 minutes on two idle cores. Before the mutant
+builds took their objects from the cache, `make mutants` needed 3,512 s, of which the 11 top-level mutants took
+1,809 s against 1,186 s now.
+
 ## Measured results
 
 Every figure below comes from the command trace at the slot interface on seed 1, taken from the `make test` run of
