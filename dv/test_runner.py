@@ -220,8 +220,9 @@ KNOWN_ISSUES = {
     "test_isolation_priority_reader_all_bank":
         "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
     "test_limits_held_partitions_random":
-        "an unlimited partition's row misses wait behind older held row misses of their banks, with no RD or WR for "
-        "472 cycles (traffic seed 8001), and seed 29000 stops on the write queue checker's 4,096-cycle forward bound",
+        "the test takes ACT_LIMIT 255 as no limit, but partition 10 reaches 255 ACTs in its ACT window and its row "
+        "misses are held, with no RD or WR for 472 cycles (traffic seed 8001), and seed 29000 stops on the write queue "
+        "checker's 4,096-cycle forward bound",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

@@ -616,14 +616,6 @@ Design:
   read's RD, up to the end of the window, and a read with the same ID as an earlier read of a capped partition waits
   for it in AR order (review row RV-17). A write of another partition that merges into a capped partition's entry
   reaches the DRAM only after that partition's window, although its B response has gone.
-- Row misses of a partition that is neither capped nor ACT-limited were seen to wait behind older held row misses in
-  their banks (read from the command trace). With traffic seed 8001 of `test_limits_held_partitions_random`, no RD
-  or WR issued from cycle 18,769 to 19,241 and again from 19,280 to 19,820 while reads of partition 10 waited for
-  ACTs to closed banks of rank 1. Each of those banks also held older requests of capped or ACT-limited partitions,
-  one of them on the same row, and the two stalls ended at an accounting-window boundary and at the ACT-window
-  boundary, so the reads took about 1,050 cycles. In the first stall rank 1 also took four REFabs back to back, from
-  two refreshes owed to one ahead, while those reads were queued for it. The test is listed in `KNOWN_ISSUES` of
-  `dv/test_runner.py`.
 - A batch forced because a read waits on an unsent write does not yield to urgent reads. By reasoning, not by a
   test: if that write belongs to a capped partition, the waiting reads can be held until its window ends.
 - An urgent read may close a row protected for a non-urgent partition's read, which then pays its PRE and ACT again.
@@ -705,12 +697,22 @@ Verification:
   machines reaching a line counts for all of them.
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
+- `test_limits_held_partitions_random` takes a partition with the reset ACT_LIMIT of 255 as unlimited, but 255 is an
+  ACT limit like any other. With traffic seed 8001, partition 10, the only such partition, reached 255 ACTs in its
+  ACT window of 4,869 cycles. Every row miss of partition 10 was then held until the window ended, and all its queued
+  requests were row misses to closed banks, so no RD or WR issued from cycle 18,769 to 19,241 and again from 19,280
+  to 19,820. The first stall ended when partition 1, uncapped at an accounting-window boundary, opened the row of
+  partition 10's writes, and the second at the end of the ACT window. The four REFabs of rank 1 at the start of the
+  first stall made up the four refreshes it owed (POSTPONE_MAX 4), because no queued request counted for refresh.
+  This is the behaviour the specification gives (Partition accounting, and Refresh and row hammer). Either the test's
+  bounds for such partitions allow for the ACT limit, or the specification makes ACT_LIMIT 255 mean no limit. The
+  test is listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
 - The write queue checker's `a_forward_bounded` allows 4,096 cycles for a read that waits on a write entry, but a
   read of a capped or ACT-limited partition that waits on the fill of its own partial write is held until its window
   ends, and with ACT_LIMIT 1 the fill can wait for more than one ACT window. In a sweep of 77 traffic seeds of
   `test_limits_held_partitions_random`, six stopped on that assertion (29000, 34000, 37001, 40001, 42000 and 48001,
   ACT windows of 3,403 to 4,773 cycles), each on such a read of a limited partition. Seed 29000 runs after seed 8001
-  in the default list, so it is reached only once the stall above is fixed, and `QDC_SEED=22` runs it first.
+  in the default list, so it is reached only once seed 8001 passes, and `QDC_SEED=22` runs it first.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
   every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
