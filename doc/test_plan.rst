@@ -148,7 +148,7 @@ test_limits: ``test_limits_act_limited_misses_leave_write_batch``       row miss
 test_limits: ``test_limits_act_limited_miss_leaves_hit_streak``         HIT_CAP 4 beside an ACT-limited partition's row miss, 24 hits of the open row answered at once, the miss after its ACT window
 test_limits: ``test_limits_act_limited_write_misses_start_no_batch``    WM_HIGH 8 beside 12 held write misses of an ACT-limited partition, the RDs of another at most tCCD_L apart, WRs after the window
 test_limits: ``test_limits_held_requests_postpone_no_refresh``          PULLIN_MAX 2 with only held reads of an ACT-limited partition on rank 0 and of a capped one on rank 1, both ranks 3 REFabs ahead
-test_limits: ``test_limits_held_partitions_random``                    traffic seeds 8000, 8001 and 29000 (two new ones for any other ``QDC_SEED``) of random reads, full and partial writes over 72 lines of four banks, two to four partitions with ACT_LIMIT 1 to 3 or CEIL_PCT 1 to 8 on lines of their own, the others unlimited, WINDOW_LEN 256 to 1,024, ACT window 2,000 to 5,000, costs 128 to 255 and random HIT_CAP, SCHED_WM and reserves, with some RD or WR within the refresh, grant, row-miss and turnaround bound while unlimited work waits and every request finished within its bound
+test_limits: ``test_limits_held_partitions_random``                    traffic seeds 8000, 8001 and 29000 (two new ones for any other ``QDC_SEED``) of random reads, full and partial writes over 72 lines of four banks, two to four partitions with ACT_LIMIT 1 to 3 or CEIL_PCT 1 to 8 on lines of their own, the others at the reset ACT_LIMIT of 255 and held once the trace counts 255 ACTs for them in the ACT window, WINDOW_LEN 256 to 1,024, ACT window 2,000 to 5,000, costs 128 to 255 and random HIT_CAP, SCHED_WM and reserves, with some RD or WR within the refresh, grant, row-miss and turnaround bound while unlimited work waits and every request finished within its bound
 test_faults: ``test_pool_bits_on_reserve_take``                         reads taken within their partitions' reserves while the pool holds one entry, every bit of ``rd_part_ready`` stays set
 test_faults: ``test_apb_after_short_core_reset``                        120 first APB accesses, a VERSION read or a register write, started 0 to 2 ``pclk`` cycles after a core reset of 2 to 7 cycles, ``pclk`` 2 to 14 ns
 test_faults: ``test_error_write_beats_behind_full_b``                   the remaining W beats of error writes with AxLEN 1 to 4 are taken back to back while 16 B responses are owed

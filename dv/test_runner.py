@@ -219,10 +219,6 @@ KNOWN_ISSUES = {
     "test_isolation_all_bank_refresh": "with all-bank refresh the 10% reader's p99 latency is 124 cycles against 96.2",
     "test_isolation_priority_reader_all_bank":
         "with every reserve 0 and all-bank refresh the 10% reader's p99 latency is 141 cycles against 94.8",
-    "test_limits_held_partitions_random":
-        "the test takes ACT_LIMIT 255 as no limit, but partition 10 reaches 255 ACTs in its ACT window and its row "
-        "misses are held, with no RD or WR for 472 cycles (traffic seed 8001), and traffic seed 42001 (QDC_SEED=35) "
-        "has no RD or WR from cycle 13,899 to 14,065",
 }
 
 CASES = [(module, name) for module, names in TESTS.items() for name in names]

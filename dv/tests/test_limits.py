@@ -1,9 +1,11 @@
 import os
 import random
+from collections import Counter
+from dataclasses import dataclass, field
 
 import cocotb
 
-from qdc_tb.device_model import CMD_RD, CMD_REFAB, CMD_WR, SLOTS, Timing
+from qdc_tb.device_model import CMD_ACT, CMD_PRE, CMD_PREAB, CMD_PRESB, CMD_RD, CMD_REFAB, CMD_WR, SLOTS, Timing
 from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_INIT_DONE, Config, TopEnv
 from qdc_tb.part_model import NUM_PART, AcctCfg, PartCfg
 from qdc_tb.tlm import RESP_OKAY, STRB_ALL, Tlm, merge
@@ -541,14 +543,18 @@ async def test_limits_held_requests_postpone_no_refresh(dut):
 
 # HELD PARTITIONS UNDER RANDOM TRAFFIC
 
-# The known issues of review row RV-17 are kept out of this traffic. Each limited partition owns its lines and read
-# IDs, and the unlimited partitions share the other lines, so no write of an unlimited partition waits on a capped or
-# ACT-limited partition's read of its line or merges into its entry, and no read follows a held read in AR order.
+# The known issues of review row RV-17 are kept out of this traffic where the stimulus can do it. Each limited
+# partition owns its lines and read IDs, and the unlimited partitions share the other lines, so no write of an
+# unlimited partition waits on a capped or ACT-limited partition's read of its line or merges into its entry, and no
+# read follows a held read in AR order. The unlimited partitions keep the reset ACT_LIMIT of 255, which they can
+# reach in a long ACT window, so the watch counts their ACTs from the trace and holds a partition at its limit, and
+# the writes behind it on a line, until the window ends.
 # Floors stay 0, so no read is urgent and a forced batch that does not yield to urgent reads is never met.
 
 TRAFFIC_CYCLES = 5000
 HELD_DEPTH = 2  # requests of each limited partition in flight
 GRANT_WAIT = 64  # cycles a request can wait on grants of other requests to its bank
+LOW_ACT_LIMIT = 3  # highest ACT_LIMIT of the ACT-limited partitions, taken as reached in every window
 LONG_ACT_WINDOW = (2000, 5000)
 
 
@@ -585,7 +591,8 @@ def random_setup(rng):
     for part in limited:
         kind = rng.choice(("cap", "act", "both"))
         parts[part] = PartCfg(ceil_pct=rng.randint(1, 8) if kind != "act" else 100,
-                              act_limit=rng.randint(1, 3) if kind != "cap" else 255, reserve=rng.randint(1, 4))
+                              act_limit=rng.randint(1, LOW_ACT_LIMIT) if kind != "cap" else 255,
+                              reserve=rng.randint(1, 4))
     for part in chosen[len(limited):]:
         parts[part] = PartCfg(reserve=rng.randint(0, 6))
     depths = {part: rng.randint(1, 6) for part in chosen[len(limited):]}
@@ -614,6 +621,14 @@ def new_request(env, rng, line, part, tag):
     return env.write(line_addr(line), rng.randbytes(64), strb=strb, wid=tag, part=part)
 
 
+@dataclass
+class ActRecord:
+    cycle: int
+    index: int  # place in HeldWatch.acts
+    parts: set  # partitions it is counted for
+    served: set = field(default_factory=set)  # partitions whose requests used its row
+
+
 class HeldWatch:
     """Per-cycle view of the requests of one traffic seed: which wait, which line got its last WR when, and which
     rule broke first."""
@@ -633,15 +648,101 @@ class HeldWatch:
         self.worst = {"unlimited": 0, "limited": 0}
         self.traffic_end = None
 
+        # ACT counts
+        self.acts = []  # ActRecord of every ACT, in trace order
+        self.open_rows = {}  # bank -> ActRecord of its open row
+        self.act_start = 0  # first of self.acts inside the current ACT window
+        self.window_acts = Counter()
+        self.at_limit = set()
+        self.limit_reached = {}  # partition -> cycles in which its ACT count reached ACT_LIMIT
+        self.followed = {part for part in range(NUM_PART) if self.parts[part].act_limit > LOW_ACT_LIMIT}
+        self.unknown_acts = 0
+        self.held_unlimited = 0
+
+    def open_parts(self, cycle, accepted_before, match):
+        """Partitions of the requests that match, accepted before accepted_before and still open in cycle."""
+        parts = set()
+        for request in self.requests:
+            if request.record is None or request.accept_cycle >= accepted_before:
+                continue
+            finish = getattr(request, "finish_cycle", None)
+            if finish is None:
+                finish = self.finished(request)
+            if (finish is None or finish >= cycle) and match(request):
+                parts.add(request.part)
+        return parts
+
+    def settle_act(self, act, parts):
+        if act.index >= self.act_start:
+            self.window_acts.subtract(act.parts)
+            self.window_acts.update(parts)
+        act.parts = parts
+
+    def window_floor(self, cycle):
+        """Earliest start of the ACT window that holds cycle, over the bracket of the first window's start."""
+        lo, hi = self.first_window
+        length = self.acct.act_window
+        if (cycle - hi) // length != (cycle - lo) // length:
+            return cycle - length + 1
+        return cycle - (cycle - lo) % length
+
+    def update_limits(self, cycle):
+        floor = self.window_floor(cycle)
+        while self.act_start < len(self.acts) and self.acts[self.act_start].cycle < floor:
+            self.window_acts.subtract(self.acts[self.act_start].parts)
+            self.act_start += 1
+        at_limit = {part for part, count in self.window_acts.items()
+                    if part in self.followed and count >= self.parts[part].act_limit}
+        for part in at_limit - self.at_limit:
+            self.limit_reached.setdefault(part, []).append(cycle)
+        self.at_limit = at_limit
+
     def scan(self):
+        config = self.env.config
         trace = self.env.device.trace
         for command in trace[self.scanned:]:
-            if command.code in (CMD_RD, CMD_WR):
+            bank = (command.rank, command.bg, command.ba)
+            if command.code == CMD_ACT:
+                # Counted for every partition with an open request to the row until the row closes
+                self.close_row(bank)
+                row = bank + (command.row,)
+                parts = self.open_parts(command.cycle, command.cycle,
+                                        lambda request: config.decode(request.addr >> 6)[:4] == row)
+                act = ActRecord(command.cycle, len(self.acts), parts or self.followed)
+                self.acts.append(act)
+                self.window_acts.update(act.parts)
+                self.open_rows[bank] = act
+            elif command.code in (CMD_RD, CMD_WR):
+                line = config.encode(*bank, command.row, command.col >> 4)
+                act = self.open_rows.get(bank)
+                if act is not None:
+                    act.served |= self.open_parts(command.cycle, act.cycle,
+                                                  lambda request: request.addr >> 6 == line)
+                if command.ap:
+                    self.close_row(bank)
                 self.last_column = max(self.last_column, command.cycle)
                 if command.code == CMD_WR:
-                    line = self.env.config.encode(command.rank, command.bg, command.ba, command.row, command.col >> 4)
                     self.last_wr[line] = command.cycle
+            elif command.code == CMD_PRE:
+                self.close_row(bank)
+            elif command.code in (CMD_PREAB, CMD_PRESB):
+                for closed in [key for key in self.open_rows if key[0] == command.rank
+                               and (command.code == CMD_PREAB or key[2] == command.ba)]:
+                    self.close_row(closed)
         self.scanned = len(trace)
+
+    def close_row(self, bank):
+        """The ACT goes to every partition that had a request open when it issued and got a RD or WR from the row.
+        The first column command alone is not enough, because another partition's hit can go ahead of the request
+        that took the ACT. With no such partition, every followed partition is counted."""
+        act = self.open_rows.pop(bank, None)
+        if act is None:
+            return
+        served = act.served & act.parts
+        if not served:
+            self.unknown_acts += 1
+            served = act.parts | self.followed
+        self.settle_act(act, served)
 
     def finished(self, request):
         if not request.done.is_set():
@@ -655,7 +756,7 @@ class HeldWatch:
         """Latest end of the window in which part is held for the rest of it, past cycle."""
         cfg = self.parts[part]
         lengths = []
-        if cfg.act_limit < 255:
+        if cfg.act_limit <= LOW_ACT_LIMIT:
             lengths.append(self.acct.act_window)
         if cfg.ceil_pct < 100:
             lengths.append(self.acct.window_len)
@@ -669,16 +770,38 @@ class HeldWatch:
         if self.traffic_end is None:
             return None
         cfg = self.parts[request.part]
-        end = self.window_end(request.part, max(request.accept_cycle, self.traffic_end))
-        if cfg.act_limit < 255:
+        end = self.window_end(request.part, max(request.accept_cycle, self.traffic_end, self.held_through(request)))
+        if cfg.act_limit <= LOW_ACT_LIMIT:
             end += 2 * HELD_DEPTH * self.acct.act_window
         if cfg.ceil_pct < 100:
             end += 2 * HELD_DEPTH * self.acct.window_len
         return end + bound
 
+    @staticmethod
+    def held_through(request):
+        return getattr(request, "held_through", request.accept_cycle)
+
+    def is_held(self, request, behind):
+        """A partition at its ACT limit is held like a limited one, and so is a write that waits on an older
+        request of such a partition to its line (review row RV-17)."""
+        if request.part in self.at_limit:
+            return True
+        line = request.addr >> 6
+        return request.write and line in behind and behind[line] < request.accept_cycle
+
     def check(self, bound, gap_bound):
         self.scan()
         cycle = self.env.cycle
+        self.update_limits(cycle)
+
+        # Oldest open request of a partition at its ACT limit, per line
+        behind = {}
+        for request in self.requests:
+            if request.part in self.at_limit and request.record is not None \
+                    and getattr(request, "finish_cycle", None) is None:
+                line = request.addr >> 6
+                behind[line] = min(behind.get(line, request.accept_cycle), request.accept_cycle)
+
         waiting = []
         for request in self.requests:
             if getattr(request, "finish_cycle", None) is not None or request.record is None:
@@ -687,12 +810,18 @@ class HeldWatch:
             kind = "limited" if request.part in self.limited else "unlimited"
             if finish is not None:
                 request.finish_cycle = finish
-                self.worst[kind] = max(self.worst[kind], finish - request.accept_cycle)
+                self.worst[kind] = max(self.worst[kind], finish - self.held_through(request))
+                continue
+            if self.is_held(request, behind):
+                if kind == "unlimited" and not hasattr(request, "held_through"):
+                    self.held_unlimited += 1
+                request.held_through = cycle
                 continue
             if kind == "unlimited":
                 waiting.append(request)
-                if cycle - request.accept_cycle > bound:
-                    self.fail(f"{describe(self.env, request)} not finished {bound} cycles after its handshake")
+                if cycle - self.held_through(request) > bound:
+                    self.fail(f"{describe(self.env, request)} not finished {bound} cycles after its handshake or the "
+                              f"end of its ACT-limit hold")
             else:
                 deadline = self.limited_deadline(request, bound)
                 if deadline is not None and cycle > deadline:
@@ -717,7 +846,9 @@ class HeldWatch:
         waiting = [describe(env, request) for request in self.requests
                    if request.record is not None and getattr(request, "finish_cycle", None) is None]
         around = [str(command) for command in env.device.trace if command.cycle >= cycle - 300][-24:]
-        raise AssertionError(f"{message}\nwaiting: " + "; ".join(waiting) + "\nlast commands:\n  "
+        counts = {part: count for part, count in sorted(self.window_acts.items()) if count}
+        raise AssertionError(f"{message}\nwaiting: " + "; ".join(waiting) + f"\nACTs per partition in the ACT window "
+                             f"from cycle {self.window_floor(cycle)}: {counts}\nlast commands:\n  "
                              + "\n  ".join(around))
 
 
@@ -770,9 +901,9 @@ async def held_traffic(env, rng, watch, own, shared, depths, cycles):
 
 
 def held_traffic_seeds():
-    """Traffic seed 8001 fails (see the README's known issues), and in seed 29000 a read of an ACT-limited partition
-    waits on its own partial write's fill across ACT windows, so the default run keeps both. Other values of QDC_SEED
-    give two new seeds each."""
+    """In traffic seed 8001 partition 10 reaches ACT_LIMIT 255 and its row misses wait for the ACT window's end, and in
+    seed 29000 a read of an ACT-limited partition waits on its own partial write's fill across ACT windows, so the
+    default run keeps both. Other values of QDC_SEED give two new seeds each."""
     if SEED == 1:
         return (8000, 8001, 29000)
     return (SEED * 1000 + 7000, SEED * 1000 + 7001)
@@ -814,3 +945,7 @@ async def test_limits_held_partitions_random(dut):
                         "unlimited request %d cycles (bound %d), slowest limited request %d cycles", seed,
                         len(watch.requests), watch.longest_gap, gap_bound, watch.worst["unlimited"], bound,
                         watch.worst["limited"])
+        cocotb.log.info("traffic seed %d: ACT_LIMIT reached by partitions %s, %d requests of unlimited partitions "
+                        "held, %d ACTs whose request was not seen", seed,
+                        {part: cycles[:4] for part, cycles in watch.limit_reached.items()}, watch.held_unlimited,
+                        watch.unknown_acts)

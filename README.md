@@ -697,25 +697,19 @@ Verification:
   machines reaching a line counts for all of them.
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
-- `test_limits_held_partitions_random` takes a partition with the reset ACT_LIMIT of 255 as unlimited, but 255 is an
-  ACT limit like any other. With traffic seed 8001, partition 10, the only such partition, reached 255 ACTs in its
-  ACT window of 4,869 cycles. Every row miss of partition 10 was then held until the window ended, and all its queued
-  requests were row misses to closed banks, so no RD or WR issued from cycle 18,769 to 19,241 and again from 19,280
-  to 19,820. The first stall ended when partition 1, uncapped at an accounting-window boundary, opened the row of
-  partition 10's writes, and the second at the end of the ACT window. The four REFabs of rank 1 at the start of the
-  first stall made up the four refreshes it owed (POSTPONE_MAX 4), because no queued request counted for refresh.
-  This is the behaviour the specification gives (Partition accounting, and Refresh and row hammer). Either the test's
-  bounds for such partitions allow for the ACT limit, or the specification makes ACT_LIMIT 255 mean no limit. The
-  test is listed in `KNOWN_ISSUES` of `dv/test_runner.py`.
+- `test_limits_held_partitions_random` gives its unlimited partitions the reset ACT_LIMIT of 255, which they can
+  reach in an ACT window of 2,000 to 5,000 cycles. The ports do not show an ACT's partition, so the test counts each
+  ACT for every partition that had a request open when it issued and then got a RD or WR from its row, and an ACT
+  with no such partition for every partition at ACT_LIMIT 255. The window start is bracketed from the bring-up, and
+  the test counts from the earliest possible start and holds until the latest possible end. A partition can
+  therefore be taken as held a little before it reaches its limit. While it is held, its requests and the writes of
+  other partitions behind them on a line (review row RV-17) are left out of the gap check, and their latency bound
+  starts again when the hold ends.
 - The write queue checker's `a_forward_bounded` gives a read that waits on a write entry 4,096 cycles, counting
   only the cycles in which that entry's fill is not held by its partition's cap or ACT limit. A read of a capped or
   ACT-limited partition that waits on its own partial write may wait until the window ends, and an ACT window can be
   1,048,575 cycles long, so that part of its wait is not bounded by the checker. Reads of other partitions keep the
   full bound, because a fill they wait on is never held.
-- Traffic seed 42001 of `test_limits_held_partitions_random` (`QDC_SEED=35`) fails its gap check, with no RD or WR
-  from cycle 13,899 to 14,065 against a bound of 165 cycles while five requests of unlimited partitions waited. The
-  oldest of them was a partial write of partition 2. The seed is reached only since seed 42000 no longer stops on
-  the forward bound.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
   every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
