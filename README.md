@@ -641,14 +641,6 @@ Design:
   read's RD, up to the end of the window, and a read with the same ID as an earlier read of a capped partition waits
   for it in AR order (review row RV-17). A write of another partition that merges into a capped partition's entry
   reaches the DRAM only after that partition's window, although its B response has gone.
-- Row misses of a partition that is neither capped nor ACT-limited were seen to wait behind older held row misses in
-  their banks (read from the command trace). With traffic seed 8001 of `test_limits_held_partitions_random`, no RD
-  or WR issued from cycle 18,769 to 19,241 and again from 19,280 to 19,820 while reads of partition 10 waited for
-  ACTs to closed banks of rank 1. Each of those banks also held older requests of capped or ACT-limited partitions,
-  one of them on the same row, and the two stalls ended at an accounting-window boundary and at the ACT-window
-  boundary, so the reads took about 1,050 cycles. In the first stall rank 1 also took four REFabs back to back, from
-  two refreshes owed to one ahead, while those reads were queued for it. The test is listed in `KNOWN_ISSUES` of
-  `dv/test_runner.py`.
 - A batch forced because a read waits on an unsent write does not yield to urgent reads. By reasoning, not by a
   test: if that write belongs to a capped partition, the waiting reads can be held until its window ends.
 - An urgent read may close a row protected for a non-urgent partition's read, which then pays its PRE and ACT again.
@@ -730,15 +722,19 @@ Verification:
   machines reaching a line counts for all of them.
 - The ordering models leave out the fatal PHY error and the scrub write-back in write-queue entry 63. The rules for
   entry 63 rest on the argument in the ordering note and on queue unit tests.
+- `test_limits_held_partitions_random` gives its unlimited partitions the reset ACT_LIMIT of 255, which they can
+  reach in an ACT window of 2,000 to 5,000 cycles. The ports do not show an ACT's partition, so the test counts each
+  ACT for every partition that had a request open when it issued and then got a RD or WR from its row, and an ACT
+  with no such partition for every partition at ACT_LIMIT 255. The window start is bracketed from the bring-up, and
+  the test counts from the earliest possible start and holds until the latest possible end. A partition can
+  therefore be taken as held a little before it reaches its limit. While it is held, its requests and the writes of
+  other partitions behind them on a line (review row RV-17) are left out of the gap check, and their latency bound
+  starts again when the hold ends.
 - The write queue checker's `a_forward_bounded` gives a read that waits on a write entry 4,096 cycles, counting
   only the cycles in which that entry's fill is not held by its partition's cap or ACT limit. A read of a capped or
   ACT-limited partition that waits on its own partial write may wait until the window ends, and an ACT window can be
   1,048,575 cycles long, so that part of its wait is not bounded by the checker. Reads of other partitions keep the
   full bound, because a fill they wait on is never held.
-- Traffic seed 42001 of `test_limits_held_partitions_random` (`QDC_SEED=35`) fails its gap check, with no RD or WR
-  from cycle 13,899 to 14,065 against a bound of 165 cycles while five requests of unlimited partitions waited. The
-  oldest of them was a partial write of partition 2. The seed is reached only since seed 42000 no longer stops on
-  the forward bound.
 - The bound checkers start checking after the first reset they see, so a test that never resets is not checked.
 - Only `test_init_state_mix` and `test_init_state_events` compare initial states on the full-size build, and
   every other top-level test runs from one initial state. We ran the two on seed 1 with the runner of `make
