@@ -436,9 +436,8 @@ checker and their shared nets are buffered. In the timing checker's own run `phy
 
 ### Layout and gate level
 
-No layout run was made on this release's RTL, so every layout figure in this section is of the previous release's
-RTL. The gate-level netlist was synthesized from this release's RTL before the idle timer waited on queued row
-misses.
+Every layout figure in this section is of the previous release's RTL except the two stopped runs of
+`qdc_sched_select`. The gate-level netlist was synthesized from the final RTL.
 
 Layout runs outside CI. `make pnr` lays out one unit per run with the stock OpenROAD flow on ASAP7 from
 `syn/config.mk` and `syn/constraints.sdc`, timed at the WC and BC corners with separate minimum and maximum delays
@@ -529,7 +528,8 @@ requires the same of the netlist.
 
 | run | RTL | reads | writes | bursts | last cycle | simulation time | result |
 |---|---|---|---|---|---|---|---|
-| reduced RTL, two initial states, `test_reduced_rtl` of `make gate` | final | 748 | 364 | 1,151 | 3,293 | 10 s each | pass, same commands |
+| reduced RTL, two initial states, `make gate` | final | 748 | 364 | 1,151 | 3,293 | 10 s each | pass, same commands |
+| netlist of 526,508 cells, `make gate` | final | 748 | 364 | 1,151 | 3,293 | 15 min | pass, same commands as the RTL |
 | netlist of 523,614 cells, `make gate` | this release, before the idle timer waited on row misses | 748 | 364 | 1,149 | 3,395 | 24 min | pass, same commands as that RTL |
 | reduced RTL, two initial states, `make gate` | previous release | 748 | 364 | 1,150 | 3,219 | 13 s each | pass, same commands |
 | netlist of 513,604 cells, `make gate` | the previous release, before urgent write batches left the lag hold | 748 | 364 | 1,150 | 3,219 | 22 min | pass, same commands as the RTL |
@@ -537,14 +537,17 @@ requires the same of the netlist.
 | netlist of 462,360 cells, `make gate` | start of the previous release | 748 | 364 | 1,159 | not logged | 31 min | pass |
 | reduced RTL, `make gate` | start of the previous release | 748 | 364 | 1,170 | 3,977 | 15 s | pass |
 
-This release's netlist was synthesized by `make gate-synth` in 1 hour 21 minutes on a machine shared with
-simulation jobs, and `make gate` passed all six tests in 33 minutes. The netlist issued the same commands in the same
-cycles as its RTL from both initial states, and the reset test saw every control output known (52 s). The final RTL
-issues other commands on this traffic (1,151 bursts against 1,149, last command in cycle 3,293 against 3,395),
-because the idle timer's wait on row misses moves precharges, and its netlist was not simulated. The timing report of
-that synthesis, with hierarchy kept down to 100 gate equivalents, gives -688 ps at WC on 1,808 endpoints, from
-`ref_sched_init_done_o` into the timing checker (depth 32). It stands for a netlist whose module boundaries keep
-synthesis from buffering that net, not for the sign-off build of `make synth`.
+The final RTL's netlist was synthesized by `make gate-synth` in 39 minutes on a machine shared with simulation,
+synthesis and layout runs, and `make gate` passed all six tests in 17 minutes. The netlist issued the same commands
+in the same cycles as both RTL runs, and the reset test saw every control output known (46 s). The AXI sources of the
+testbench put X on every payload input until their first transfer. In this netlist the X of WSTRB reached the B
+slots' done bits through the write path's no-op compare while WVALID was low, which the RTL masks, and the first run
+stopped on an unknown BVALID in cycle 435. The gate-level test therefore sets the payload inputs to zero after reset.
+An earlier netlist of this release, synthesized before the idle timer waited on queued row misses, passed in 33
+minutes with the same commands as its RTL. The timing report of the final synthesis, with hierarchy kept down to
+100 gate equivalents, gives -754 ps at WC on 1,808 endpoints, from `ref_sched_init_done_o` into the timing
+checker's refresh counters (depth 35). It stands for a netlist whose module boundaries keep synthesis from
+buffering that net, not for the sign-off build of `make synth`.
 
 The netlist of the previous release was synthesized by `make gate-synth` in 1 hour 15 minutes on a shared machine, from the
 RTL before urgent write batches were exempted from the lag hold, and `make gate` then ran in 44 minutes. All six
