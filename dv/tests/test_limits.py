@@ -9,7 +9,7 @@ from qdc_tb.device_model import CMD_ACT, CMD_PRE, CMD_PREAB, CMD_PRESB, CMD_RD, 
 from qdc_tb.env import REG_CTRL, REG_PART_CFG0, REG_PART_COMMIT, REG_STATUS, STATUS_INIT_DONE, Config, TopEnv
 from qdc_tb.part_model import NUM_PART, AcctCfg, PartCfg
 from qdc_tb.tlm import RESP_OKAY, STRB_ALL, Tlm, merge
-from test_liveness import configure, line_addr, writes_reach_dram
+from test_liveness import configure, line_addr, stage, writes_reach_dram
 from test_partition import run_until
 from test_sched import apb_write_answer, wait_until
 
@@ -206,12 +206,7 @@ def late_bound(timing):
 async def bring_up_bracketed(env, parts, acct, init_limit=4000):
     """configure() with the CTRL write and STATUS polls timed. Returns (lo, hi), the cycles between which the first
     window, and with it the first ACT window, started."""
-    await env.bring_up(enable=False)
-    for addr, data in acct.register_writes():
-        await env.reg_write(addr, data)
-    for part, cfg in parts.items():
-        await env.reg_write(REG_PART_CFG0 + 4 * part, cfg.word())
-    await env.reg_write(REG_PART_COMMIT, 1)
+    await stage(env, parts, acct)
 
     env.axi_may_accept = True
     env.device.set_modes(env.config.ref_same_bank, env.config.rfm_all_bank)

@@ -93,14 +93,19 @@ async def writes_reach_dram(env, lines, limit=WRITE_BACK_LIMIT):
         await env.cycles(10)
 
 
-async def configure(env, parts, acct):
-    """Registers and CTRL.ENABLE, with the accounting registers and PART_CFG words committed before the enable."""
+async def stage(env, parts, acct):
+    """Bring-up without CTRL.ENABLE, with the accounting registers and PART_CFG words committed."""
     await env.bring_up(enable=False)
     for addr, data in acct.register_writes():
         await env.reg_write(addr, data)
     for part, cfg in parts.items():
         await env.reg_write(REG_PART_CFG0 + 4 * part, cfg.word())
     await env.reg_write(REG_PART_COMMIT, 1)
+
+
+async def configure(env, parts, acct):
+    """Registers and CTRL.ENABLE, with the accounting registers and PART_CFG words committed before the enable."""
+    await stage(env, parts, acct)
     await env.enable()
 
 

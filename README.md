@@ -117,7 +117,8 @@ share one pytest run, longest first after `scripts/test_times.tsv`, and the top-
 own, which starts while the unit benches fill the other workers. `python3 scripts/longest_first.py
 build/coverage/times.xml > scripts/test_times.tsv` refreshes that table after a coverage run. The present table
 comes from a `make test` run on seven jobs, without coverage, and a fresh top-level build, made before
-`test_fairness_one_bank_group_on_weight_1` was added. A test missing from the table starts first. The
+`test_fairness_one_bank_group_on_weight_1` and the five `test_limits` tests of held requests were added. A test
+missing from the table starts first. The
 models are compiled
 at -O1, and the top-level model shows cocotb only its ports and the scrub state listed in `dv/top_access.vlt`.
 `.ci/run` installs the Python packages of `dv/requirements.txt` and the rumur and ccache packages first. A test
@@ -336,10 +337,10 @@ fails the target. `make coverage-report` reports an earlier run.
 
 | measure | target | measured |
 |---|---|---|
-| RTL lines, after waivers | 90% | 99.8% (3,576 of 3,584) |
-| RTL branches, after waivers | 90% | 99.3% (1,034 of 1,041) |
+| RTL lines, after waivers | 90% | 99.8% (3,591 of 3,599) |
+| RTL branches, after waivers | 90% | 99.3% (1,038 of 1,045) |
 | cover properties of the checkers | every one | 51 of 51 |
-| test-plan entries run | every one | 114 of 114 |
+| test-plan entries run | every one | 119 of 119 |
 
 The figures come from the `make coverage` step of the final `.ci/run` of this release. The cover properties of
 the row-miss grant are among the 51, and the two that counted a grant ended by the cap or the ACT limit went with
