@@ -436,12 +436,12 @@ Requests are served first-ready and oldest-first within the partition order of P
 are visible at the slot interface, and tests may rely on them.
 
 - In open-page mode (CTRL.AUTO_PRECHARGE clear) a bank's row is closed once IDLE_TIMEOUT cycles pass with no column
-  command to it and no queued request for that row or, unless the cap or ACT limit holds it (see Partition
-  accounting), for another row of the bank. Such a request closes the row with its own PRE, in its own direction, and that PRE is charged to it (see
-  Partition accounting). The precharge is decided from the queues a few cycles before it issues, so a request
-  accepted in the 6 cycles before the PRE does not keep the row open. A read counts from its AR handshake and a write
-  from the later of its AW and first W handshakes. A request held at the head of its channel counts from the cycle it
-  takes its entry. In auto-precharge mode a RD or WR carries auto-precharge when no other queued request targets the
+  command to it and no queued request for that row or, unless the cap or ACT limit holds it (see Partition accounting),
+  for another row of the bank. Such a request closes the row with its own PRE, in its own direction, and that PRE is
+  charged to it (see Partition accounting). The precharge is decided from the queues a few cycles before it issues, so a
+  request accepted in the 6 cycles before the PRE does not keep the row open. A read counts from its AR handshake and a
+  write from the later of its AW and first W handshakes. A request held at the head of its channel counts from the cycle
+  it takes its entry. In auto-precharge mode a RD or WR carries auto-precharge when no other queued request targets the
   same row.
 - Two kinds of write are seen later. A write that waits in the front end's install stage, which happens only in
   cycles in which the write queue merges a fill, adds one cycle to the 6 for each cycle it waits there. A partial
@@ -453,14 +453,14 @@ are visible at the slot interface, and tests may rely on them.
   the cap or ACT limit holds cannot take its PRE, so it does not count as a waiting request here. HIT_CAP must lie
   in 1 to 63.
 - Writes drain in batches. A batch starts when the writes that can make progress reach WM_HIGH, when no read can be
-  served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read
-  or write that the cap or ACT limit holds cannot be served and keeps neither direction. A write can make progress
-  unless an older write to its line has not yet sent its WR, its partition is capped, or its partition is
-  ACT-limited while the write's row is not open or its data is not yet complete. A read
-  that depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH
-  starts only once WM_HIGH - WM_LOW RDs have gone since CTRL.ENABLE was set or since the last batch ended, so a
-  saturating write stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once
-  2 x WM_HIGH RDs have gone since then, so they never wait for good behind a saturating read stream.
+  served, or when a read waits on a write entry whose older entry of the same line has not yet sent its WR. A read that
+  depends on an unsent write therefore never waits behind read traffic. While reads wait, a batch at WM_HIGH starts only
+  once WM_HIGH - WM_LOW RDs have gone since CTRL.ENABLE was set or since the last batch ended, so a saturating write
+  stream still leaves the reads a share of the bus. Writes below WM_HIGH start a batch once 2 x WM_HIGH RDs have gone
+  since then, so they never wait for good behind a saturating read stream. A read or write that the cap or ACT limit
+  holds cannot be served and keeps neither direction. A write can make progress unless an older write to its line has
+  not yet sent its WR, its partition is capped, or its partition is ACT-limited while the write's row is not open or its
+  data is not yet complete.
 - While reads wait, a batch ends at WM_LOW or after WM_HIGH - WM_LOW WRs. A batch started after 2 x WM_HIGH RDs
   does not end at WM_LOW. A batch also ends when no write can be picked, or when a read of an urgent partition
   waits once the batch has sent its minimum.
@@ -590,12 +590,12 @@ commands already picked still issue. These never wait on the hold:
 - the scrub read and the scrub write-back,
 - commands on the maintenance lane and idle-timeout precharges.
 
-The partition at Vmin is never held, and a request that counts as contending waits on no command that the hold
-stops, so whenever a partition is contending at least one contending partition can make progress. Requests of held
-and stopped partitions still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not count as
-row work for the scrub read, which may take a row lane while every row candidate is held. Between LAG and 2 x LAG
-a partition uses only row-lane cycles that the others leave, so a queue filled with the requests of partitions
-that ran ahead still keeps the data bus busy. Only a stop can leave a lane idle.
+The partition at Vmin is never held, and a request that counts as contending waits on no command that the hold stops, so
+whenever a partition is contending at least one contending partition can make progress. Requests of held and stopped
+partitions still count for the write-batch rules of Scheduling, so the hold never changes the direction. They do not
+count as row work for the scrub read, which may take a row lane while every row candidate is held. Between LAG and 2 x
+LAG a partition uses only row-lane cycles that the others leave, so a queue filled with the requests of partitions that
+ran ahead still keeps the data bus busy. Only a stop can leave a lane idle.
 
 A partition is capped once 100 x usage >= CEIL_PCT(p) x 8 x WINDOW_LEN, and it stays capped until the window ends. A
 capped partition gets no column or row command except those listed below, and its ready bits rely on its reserve
@@ -666,26 +666,26 @@ Refresh runs per rank in all-bank mode and per bank set in same-bank mode, chose
 is bank ba of every bank group of one rank, so each rank has four. The refresh unit samples REF_SAME_BANK and
 RFM_ALL_BANK when CTRL.ENABLE rises.
 
-Each rank (all-bank mode) or bank set (same-bank mode) owes one refresh every tREFI. A refresh is a REFab of the
-rank, or a REFsb of the set. Owed refreshes are postponed while requests are queued for that rank or set, up to
+Each rank (all-bank mode) or bank set (same-bank mode) owes one refresh every tREFI. A refresh is a REFab of the rank,
+or a REFsb of the set. Owed refreshes are postponed while requests are queued for that rank or set, up to
 REF_CFG.POSTPONE_MAX, and refreshes are pulled in ahead of time while nothing is queued for it, up to
 REF_CFG.PULLIN_MAX. Requests of a capped partition and row misses of an ACT-limited partition do not count as queued
-here, whatever exception lets them issue. Refresh never waits past its budget, whatever the load. The device-side rule, checked from the
-first command after CTRL.ENABLE is set (clock t0), is that at every clock t each rank or bank set has received at
-least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX. A REFab
-counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned with
-PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
-refresh falls due at its budget until it has issued. A refresh falls due at its budget at the tREFI boundary at
-which the rank or bank set would owe POSTPONE_MAX + 1 refreshes. ACTs and column commands picked before that
-boundary can still issue up to 80 DRAM clocks after it. After a REF_CFG write, the bounds of the larger of the old
-and new budgets hold until the refreshes owed or pulled in under the old values have been made up. A refresh or RFM that is not yet due lets the reads of urgent
-partitions (see Partition accounting) queued for its banks when it starts go first, for at most 32 cycles, and only
-then stops column commands and ACTs to them. A sequence starts when its refresh is at its budget, when it may be
-pulled in, or when an RFM is pending. No column command or ACT to its banks is picked from 34 cycles after the start,
-and its PREab or PREsb, or its REF or RFM when the banks are already closed, issues as soon as the tRAS, tRTP and tWR
-of the last commands to those banks allow and the maintenance lane is free. Sequences waiting for the lane take it
-in turn, those without a queued read of an urgent partition first. Refreshes and RFMs of different ranks and bank sets may be under way at
-the same time.
+here, whatever exception lets them issue. Refresh never waits past its budget, whatever the load. The device-side rule,
+checked from the first command after CTRL.ENABLE is set (clock t0), is that at every clock t each rank or bank set has
+received at least floor((t - t0) / tREFI) - POSTPONE_MAX refreshes and at most floor((t - t0) / tREFI) + 1 + PULLIN_MAX.
+A REFab counts as a refresh of each of its rank's bank sets. Before a refresh, the controller closes the banks concerned
+with PREab or PREsb (unless they are already closed), and no column command or ACT goes to them from the moment the
+refresh falls due at its budget until it has issued. A refresh falls due at its budget at the tREFI boundary at which
+the rank or bank set would owe POSTPONE_MAX + 1 refreshes. ACTs and column commands picked before that boundary can
+still issue up to 80 DRAM clocks after it. After a REF_CFG write, the bounds of the larger of the old and new budgets
+hold until the refreshes owed or pulled in under the old values have been made up. A refresh or RFM that is not yet due
+lets the reads of urgent partitions (see Partition accounting) queued for its banks when it starts go first, for at most
+32 cycles, and only then stops column commands and ACTs to them. A sequence starts when its refresh is at its budget,
+when it may be pulled in, or when an RFM is pending. No column command or ACT to its banks is picked from 34 cycles
+after the start, and its PREab or PREsb, or its REF or RFM when the banks are already closed, issues as soon as the
+tRAS, tRTP and tWR of the last commands to those banks allow and the maintenance lane is free. Sequences waiting for the
+lane take it in turn, those without a queued read of an urgent partition first. Refreshes and RFMs of different ranks
+and bank sets may be under way at the same time.
 
 Row hammer is tracked per bank with a space-saving table of 16 entries, numbered 0 to 15, each a row and a count. An
 entry whose count is zero is empty and matches no row. An ACT of a row held in the table raises that entry's count by
