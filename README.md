@@ -134,20 +134,21 @@ On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
 less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
 
-The final `.ci/run` of this release passed on a clean clone in 42 minutes (2,534 s) on six cores (`taskset -c
-2-7`), while a two-core run, a gate-level RTL build and a synthesis run used the other cores. The coverage run's
-246 tests took 40 minutes, and `make mutants` ended while it was still going. The previous state passed in 32
-minutes (1,941 s) on the same six cores beside a two-core run only. Both miss the aim of half an hour on eight
-cores.
+The last `.ci/run` of this release passed on a clean clone in 17 minutes (996 s) on six cores (`taskset -c 2-7`),
+beside a two-core run on the other cores. The commits after it share a test helper, which the limits and liveness
+tests then passed with, and change documents only. Its coverage run's 251 tests (249 passed, 2 known issues) took 15
+minutes. On two cores (`taskset -c
+0,1`) a run of a clean clone passed in 47 minutes (2,791 s), with the proofs in 136 s, `make mutants` done after
+about 30 minutes and the coverage run's tests in 44 minutes. That run took the state before the last corrections of
+`test_limits_held_partitions_random`, which was then still listed as a known issue, and before a test helper was
+shared and the specification's paragraphs wrapped again. The previous state passed in 42 minutes on six shared cores,
+and its two-core run was stopped after 94 minutes.
 
-On two cores (`taskset -c 0,1`) a run of the same state on another clean clone, started beside the six-core run,
-was stopped after 94 minutes, before it ended. `make mutants` had ended after 74 minutes, and the coverage run had
-finished about half of its tests, so this state's two-core time is not known. The previous state passed on two cores
-in 85 minutes (5,128 s) beside a six-core run only.
-
-We measured the CPU time (user and system) of the steps of the present state on two cores (`taskset -c 4,5`) on
-clean clones with an empty ccache, with `make lint elab formal`, `make coverage` and `make mutants` started at
-once. Together they took 57 minutes, and they kept both cores busy for 99% of it. `make ci` was not run as a whole.
+Two changes cut the two-core time. Top-level mutants take the objects of the unchanged build from ccache, because
+their Verilator output is not grouped and the two precompiled headers have their own cache keys, so the 11 top-level
+mutants took 1,186 CPU seconds instead of 1,809 on two cores. `make ci` also takes the unit killers' runs on the
+unchanged design from the coverage run (586 CPU seconds less). The CPU times of the steps, measured on two cores
+(`taskset -c 4,5`) on clean clones with an empty ccache, are below.
 
 | step | CPU time |
 |---|---|
@@ -155,10 +156,6 @@ once. Together they took 57 minutes, and they kept both cores busy for 99% of it
 | `make coverage`, top-level model build included (about 475 s) | 3,536 s |
 | `make mutants` | 2,956 s |
 | part of `make mutants` that `make ci` leaves to the coverage run (unit killers on the unchanged design) | 586 s |
-
-`make ci` thus needs about 6,240 CPU seconds, which comes to about 55 minutes on two idle cores. Before the mutant
-builds took their objects from the cache, `make mutants` needed 3,512 s, of which the 11 top-level mutants took
-1,809 s against 1,186 s now.
 
 ## Measured results
 
