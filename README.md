@@ -134,10 +134,10 @@ On a clean clone `make mutants MUTANT_JOBS=2` grew `build/` to a peak of 0.86 GB
 in `build/coverage`. `make ci`, `make coverage` and `make mutants` stop at once when the file system of `build/` has
 less than 5, 2.5 or 2 GB free, which leaves room for four mutant jobs (about 0.3 GB more each) and a margin.
 
-The last `.ci/run` of this release passed on a clean clone in 17 minutes (996 s) on six cores (`taskset -c 2-7`),
-beside a two-core run on the other cores. The commits after it share a test helper, which the limits and liveness
-tests then passed with, and change documents only. Its coverage run's 251 tests (249 passed, 2 known issues) took 15
-minutes. On two cores (`taskset -c
+The final `.ci/run` of this release passed on a clean clone in 12 minutes (744 s) on all eight cores of an otherwise
+idle machine, and its coverage run's 251 tests (249 passed, 2 known issues) took 11 minutes. An earlier run, before
+a test helper was shared and some documents changed, passed in 17 minutes (996 s) on six cores (`taskset -c 2-7`)
+beside a two-core run on the other cores. On two cores (`taskset -c
 0,1`) a run of a clean clone passed in 47 minutes (2,791 s), with the proofs in 136 s, `make mutants` done after
 about 30 minutes and the coverage run's tests in 44 minutes. That run took the state before the last corrections of
 `test_limits_held_partitions_random`, which was then still listed as a known issue, and before a test helper was
